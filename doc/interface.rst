@@ -1,0 +1,749 @@
+Kecskemet-LRP interface specification
+======================================
+
+Kecskemet-LRP takes time-of-flight events from 16 TDC lanes, builds one histogram of 2,048 one-nanosecond
+bins per lane and frame, corrects it for pile-up, finds up to four echoes per pixel, removes fog and rain
+returns and sends one five-beat record per pixel. Lane *n* is pixel *n*. Everything runs on one clock and
+one synchronous reset. This document gives what is seen at the ports and registers, and every number and
+rounding that a bit-exact model of the block needs.
+
+Integers are unsigned unless marked signed. ``>>`` on a signed value is an arithmetic shift, so it
+rounds towards minus infinity, and on an unsigned value it truncates. ``UQm.n`` is an unsigned fixed-point
+number with *n* fraction bits. A value "saturates at X" is clamped to X instead of wrapping.
+
+Ports
+-----
+
+All inputs are sampled and all outputs change on the rising edge of ``clk``. In this document a
+"cycle" or an "edge" means the rising edge at which an input is sampled, and an APB write happens at the
+edge that ends its access phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 333 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``tdc_valid_i``
+     - in
+     - 16
+     - bit *n*: lane *n* carries an event this cycle
+   * - ``tdc_time_i``
+     - in
+     - 240
+     - bits [15n+14:15n]: timestamp of lane *n*, 125 ps per LSB
+   * - ``tdc_parity_i``
+     - in
+     - 16
+     - bit *n*: even parity bit of lane *n*
+   * - ``shot_strobe_i``
+     - in
+     - 1
+     - the laser fired this cycle
+   * - ``shot_id_i``
+     - in
+     - 8
+     - ID of the shot, valid with the strobe
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - write strobes, must be all ones
+   * - ``pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - read data
+   * - ``pready_o``
+     - out
+     - 1
+     - high in every access phase outside reset (no wait states)
+   * - ``pslverr_o``
+     - out
+     - 1
+     - error, valid with ``pready_o``
+   * - ``rec_tvalid_o``, ``rec_tready_i``
+     - out, in
+     - 1
+     - record stream handshake
+   * - ``rec_tdata_o``
+     - out
+     - 64
+     - record beat
+   * - ``rec_tlast_o``
+     - out
+     - 1
+     - high on the fifth beat of every record
+   * - ``snap_tvalid_o``, ``snap_tready_i``
+     - out, in
+     - 1
+     - snapshot stream handshake
+   * - ``snap_tdata_o``
+     - out
+     - 64
+     - snapshot beat
+   * - ``snap_tlast_o``
+     - out
+     - 1
+     - high on the last beat of a snapshot
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt
+
+The TDC lanes have no ready: every event presented with ``tdc_valid_i`` high is counted, either in a
+histogram bin or in exactly one drop counter. Both AXI4-Stream outputs follow the AXI4-Stream rules:
+once ``tvalid`` is high, it and ``tdata``/``tlast`` hold until the beat is taken.
+
+Build parameters
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - when 0
+   * - ``PILEUP_EN``
+     - 1
+     - pass 1 gives c = 16 h, no pile-up cut-off or clamp, the pile-up flag stays 0
+   * - ``WEATHER_EN``
+     - 1
+     - no fog or rain test, every unprotected soft candidate is suppressed, fog and rain counters read 0
+   * - ``SNAPSHOT_EN``
+     - 1
+     - the snapshot port stays idle and the snapshot registers read 0
+
+The minimal build sets all three to 0. The ports are the same in both builds. ``BUILD`` tells which
+options are present.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low, every output is low (``pready_o`` included), lane inputs and strobes are ignored
+and nothing is counted. In the first cycle after ``rst_n`` rises, the APB port answers, and lane events
+and strobes are taken in (events are dropped as out of window, because no frame can be open yet).
+
+The histogram RAMs are not reset. After reset the block writes zero into both banks of every lane, which
+takes 512 cycles. ``STATUS.INIT_DONE`` rises when that is finished. ``CTRL.ENABLE`` has no effect before
+then.
+
+Event path
+----------
+
+Bin and parity
+~~~~~~~~~~~~~~
+
+An event's bin is its timestamp bits [14:3], 0 to 4,095. Only bins 0 to 2,047 exist. The parity bit makes
+the 16 bits {parity, timestamp} hold an even number of ones. An event whose 16 bits hold an odd number
+of ones has a parity error.
+
+Drop reasons
+~~~~~~~~~~~~
+
+Each event goes through these checks in order. The first that fails drops the event and increments the
+lane's drop counter for that reason, and no other counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - reason
+     - the event is dropped when
+   * - 0
+     - parity
+     - it has a parity error
+   * - 1
+     - window
+     - no frame is open (including before ``INIT_DONE`` and while not enabled), or bin < ``BLANK_END``,
+       or bin > ``RANGE_LIMIT``, or bin > 2,047
+   * - 2
+     - hot
+     - the lane is masked as hot in this frame, or this event would be its ``HOT_LIMIT`` + 1-th
+       event of the frame that passed checks 0 and 1
+   * - 3
+     - overrun
+     - the frame was dropped because no bank was free when it opened
+   * - 4
+     - FIFO
+     - the lane's eight-entry burst FIFO is full
+
+``HOT_LIMIT`` = 0 turns the hot check off. When a lane turns hot, its hot flag is set for the frame and
+``IRQ_STATUS.HOT`` is set. The mask and the hot count clear when the next frame opens. In normal
+operation the accumulator never stalls after ``INIT_DONE``, so the FIFO drop is a guard that is only
+reached in the accumulator's own testbench.
+
+An accepted event increments its bin in the lane's bank of the frame by one. A bin saturates at 4,095
+(``IRQ_STATUS.SATURATION`` is set when a bin reaches 4,095).
+
+Frame attribution
+~~~~~~~~~~~~~~~~~
+
+Every event belongs to the frame that is open in its cycle. An event in the same cycle as a strobe
+belongs to the state after that strobe, so when the strobe closes one frame and opens the next, the event
+is the new frame's. An event in a cycle where no frame is open is dropped as out of window, and its drop
+is counted in the drop count of the next frame to open. Each frame's per-lane drop count is the number of
+its lane's dropped events, over all five reasons, saturating at 4,095.
+
+Shots and frames
+----------------
+
+Shot IDs
+~~~~~~~~
+
+Each strobe is a shot. The tracker compares its ID with the previous strobe's: delta = (ID - previous)
+mod 256. The previous ID is then set to the received one in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - delta
+     - name
+     - outcome
+   * - 1
+     - in order
+     - one shot
+   * - 0
+     - repeat
+     - one shot, repeat flag, ``DUP_COUNT`` + 1
+   * - 2 to ``SKIP_MAX`` + 1
+     - skip
+     - delta - 1 missed shots added to the open frame's span, then the strobe's own shot. Skip flag,
+       ``MISSING_COUNT`` + (delta - 1)
+   * - anything else
+     - ID error
+     - one shot, ID-error flag, ``ID_ERROR_COUNT`` + 1
+
+Any of the three flags sets ``IRQ_STATUS.SHOT_ID``. The strobe that opens a frame is not compared and
+starts the frame with a span of one. Its ID becomes the previous ID.
+
+Opening and closing a frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame opens at a strobe while ``CTRL.ENABLE`` is set, ``INIT_DONE`` is high and no frame is open. It
+takes the shadow registers as written by APB writes at earlier edges, and keeps that parameter set for
+its whole life.
+
+A strobe that arrives while a frame is open is handled in this order:
+
+1. Missed shots of a skip are added to the open frame's span.
+2. If the span has now reached ``SHOTS_PER_FRAME``, the frame closes, and the same strobe opens a new frame
+   (with span one, not compared, as above). Otherwise the strobe adds one shot to the span and is
+   classified as in the table.
+
+A frame also closes when its span is at least ``SHOTS_PER_FRAME`` and ``LISTEN_TIMEOUT`` cycles have
+passed since its last strobe: with the last strobe at edge *s*, events up to edge *s* +
+``LISTEN_TIMEOUT`` - 1 belong to the frame, and the frame is closed from edge *s* + ``LISTEN_TIMEOUT``
+on, where a strobe opens a new frame.
+A frame whose span passes ``SHOTS_PER_FRAME`` carries the long flag. Spans saturate at 4,095.
+
+Clearing ``CTRL.ENABLE`` by a write at edge *w* closes an open frame, with the short flag: events and
+strobes up to edge *w* belong to it, and from edge *w* + 1 on the frame is closed. It is then processed
+and reported like any frame, with its actual span. Setting ``ENABLE`` by a write at edge *w* lets a strobe at
+edge *w* + 1 or later open a frame. The first frame after ``ENABLE`` is set has no previous frame for the
+rain test.
+
+Banks and overrun
+~~~~~~~~~~~~~~~~~
+
+Each lane has two banks. A bank is FREE, ACCUMULATING, FULL or DRAINING. A frame that opens takes a FREE
+bank (bank 0 if both are free). A bank freed in cycle *t* can be taken by a frame opening in cycle *t* + 1
+or later.
+
+If no bank is FREE when a frame opens, the frame is dropped: it still gets a frame number, counts shots,
+flags and drops, and closes as usual, but every event of it that passes checks 0 to 2 is dropped as
+overrun. ``OVERRUN_COUNT`` increments and ``IRQ_STATUS.OVERRUN`` is set. The frames that hold the banks
+are not touched.
+
+A FULL bank starts DRAINING when it holds the oldest undrained frame, no other frame is draining and
+none of its events is still in the ingest pipeline, the FIFO or the accumulator pipeline. It becomes FREE
+once pass 1 has read and cleared all 16 lanes and the formatter has taken its frame's last pixel result.
+Pass 1 writes zero to every word that it reads, so a bank is all zero before it accumulates again.
+Events of a frame can only reach the bank that the frame took, so the read-and-clear of a draining bank
+never meets an event.
+
+Frame tokens
+~~~~~~~~~~~~
+
+Frames are reported in the order they opened. The frame sequencer keeps a queue of tokens for the
+formatter. A token is a bank frame, or a run of consecutive dropped frames. A dropped frame joins the run
+at the tail of the queue if there is one, and starts a new run otherwise. A run ends when a bank frame
+opens after it.
+
+The formatter takes tokens from the head. For a bank frame it waits for the classifier and writes the 16
+records. For a run it writes 16 flagged records for each frame of the run that has closed, without waiting
+for the run to end, and retires the run once it has ended and all its frames are written. The queue holds
+at most five tokens (draining frame, run, full frame, run, newly opened frame) and is eight deep.
+
+The records of a dropped frame carry the per-lane drop counts and hot flags that were collected since the
+last dropped frame of the same run was written, in the records of the last closed frame at the moment
+the formatter starts writing, and zero drop counts in the other frames written together with it. The sum
+of a lane's drop counts over all records of a run is therefore exact, while the split between frames
+depends on when the formatter reaches the run.
+
+Processing
+----------
+
+The two pixel engines take the lanes of the draining bank: engine 0 the even pixels, engine 1 the odd
+ones. Per pixel, pass 1 reads and clears the bank and fills a working buffer with corrected counts, and
+pass 2 filters the buffer and finds the echoes. The following defines the arithmetic exactly. Parameters
+are those of the frame being processed.
+
+Pass 1: pile-up correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For bin *i* with raw count h (12 bits):
+
+* N = span × ``SPAD_COUNT``, 16 bits (span saturated at 4,095).
+* S = sum of h(j) for j < i, 23 bits. D = N - S, signed.
+* If D < ``PILEUP_DMIN`` (signed compare, ``PILEUP_DMIN`` unsigned), the pixel is cut off from this bin
+  on: c = 0, the pile-up flag is set, and the block of the first such bin and every later block are left
+  out of the noise floor. Because S only grows, the cut-off holds for the rest of the pixel.
+* Otherwise, if h = 0, c = 0.
+* Otherwise, if D <= h, c = 0xFFFFF and the pile-up flag is set.
+* Otherwise c is computed as below.
+
+The reciprocal of D (1 <= D < 2^24 here): p = floor(log2 D). m = (D << 16) >> p, so 2^16 <= m < 2^17.
+s = (m >> 10) & 63. X0 = SEED[s], where SEED[s] = (2^24 // (129 + 2s) + 1) >> 1 (integer division).
+E = 2^17 - ((m × X0) >> 16). X1 = (X0 × E) >> 16.
+
+The ratio: R = min((h × X1) >> p, 65535), which is h/D in UQ0.16.
+
+The log: t = R >> 10, f = R & 1023. LN[k] = round(-ln(1 - k/64) × 4096) for k = 0 to 63 and LN[64] =
+round(ln(4096) × 4096) = 34,070, where round is to nearest, ties up. L = LN[t] + (((LN[t+1] - LN[t]) ×
+f) >> 10), a UQ4.12 value.
+
+The correction: c = min((N × L) >> 8, 0xFFFFF). c is UQ16.4 in count units.
+
+With ``PILEUP_EN`` = 0, c = h × 16 for every bin and nothing is cut off or clamped.
+
+Pass 1: noise floor and threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Block *k* (0 to 31) holds bins 64k to 64k + 63. Its sum is the sum of c over the block, and its mean is
+sum >> 6 (UQ16.4). A block is in window when 64k + 63 >= ``BLANK_END`` and 64k <= ``RANGE_LIMIT``, and it
+is not cut off. With *n* blocks in window, the floor F is the value at index floor(n/4) of their means
+sorted in ascending order (index 8 for all 32), or 0 when n = 0.
+
+The noise term is Q = floor(sqrt(16 × max(F, ``NOISE_MIN``))), the square root of the noise level in
+UQ.4.
+
+The threshold is T = F + max((``THR_K`` × Q) >> 4, ``MIN_HEIGHT``). ``THR_K`` is UQ4.4 and
+``MIN_HEIGHT`` UQ16.4.
+
+The record's ambient level is min(F, 4095), in sixteenths of a count per bin.
+
+Pass 2: filter
+~~~~~~~~~~~~~~
+
+y(i) = min((w0 c(i-1) + w1 c(i) + w2 c(i+1) + w3 c(i+2)) >> ``SHIFT``, 2^24 - 1), with the unsigned
+8-bit taps ``TAP0`` to ``TAP3``. c and y are 0 outside bins 0 to 2,047. With the default taps 1, 3, 3, 1
+and shift 3, y(i) is centred on i + 0.5, which the default range offset of -0.5 bin takes back.
+
+Pass 2: detection
+~~~~~~~~~~~~~~~~~
+
+Bin *i* (0 to 2,047) holds a local maximum when y(i-1) < y(i), y(i) >= y(i+1) and y(i) >= T.
+
+The window is bins i - 32 to i + 32. On the left, *a* is the largest j in i-32 to i-1 with y(j) > y(i),
+or i - 33 if there is none. On the right, *z* is the smallest j in i+1 to i+32 with y(j) > y(i), or i + 33
+if there is none. The side minima are min y(j) for a < j < i and for i < j < z. The baseline b is the
+larger of the two. The prominence is P = y(i) - b. The maximum is a candidate when 16 P >= ``PROM_K``
+× Q (``PROM_K`` UQ4.4).
+
+Pass 2: measurements
+~~~~~~~~~~~~~~~~~~~~
+
+The half level is H = (y(i) + b) >> 1. On the left, lw = i - j for the largest j in i-32 to i-1 with y(j)
+<= H, or 33 if there is none. On the right, rw = j - i for the smallest j in i+1 to i+32 with y(j) <= H,
+or 33. Then:
+
+* width = min(lw + rw - 1, 63), in bins;
+* rise = lw;
+* area = sum of y(j) for j from i - lw + 1 to i + rw - 1, minus (lw + rw - 1) × b, 32 bits;
+* intensity = min(P, 65535), UQ12.4.
+
+Pass 2: class and protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - when (first rule that holds)
+   * - hard
+     - width <= ``HARD_WIDTH`` and 16 × area <= P × ``HARD_RATIO`` and i > ``NEAR_BIN``
+   * - soft
+     - width >= ``SOFT_WIDTH`` or 16 × area >= P × ``SOFT_RATIO`` or i <= ``NEAR_BIN``
+   * - uncertain
+     - otherwise
+
+``HARD_RATIO`` and ``SOFT_RATIO`` are UQ4.4. A candidate is protected when width <= ``HARD_WIDTH`` and
+y(i) > F and 16 × (y(i) - F) > ``KEEP_K`` × Q. Since Q is taken from max(F, ``NOISE_MIN``), a dark
+scene does not make every narrow return protected. A protected candidate is never suppressed.
+
+Pass 2: candidate list
+~~~~~~~~~~~~~~~~~~~~~~
+
+The list keeps eight candidates. Its order is by the key {protected, class rank, y(i)}, highest first,
+with class rank 2 for hard, 1 for uncertain and 0 for soft. Among equal keys the lower bin comes first. It
+is exactly the first eight of all the pixel's candidates sorted that way. Further candidates are lost
+without a count.
+
+Pass 2: sub-bin offset and range
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each kept candidate, num = y(i+1) - y(i-1) (signed) and den = 2 (2 y(i) - y(i-1) - y(i+1)), which is
+at least 2. The offset in 1/256 bin is d = sign(num) × floor(\|num\| × 256 / den), clamped to -128 to
+128.
+
+pos = i × 256 + d - 16 × ``RANGE_OFFSET`` (signed, in 1/256 bin, ``RANGE_OFFSET`` signed Q11.4 bins).
+r = (pos × ``RANGE_SCALE``) >> 15, signed (``RANGE_SCALE`` UQ9.7 half-millimetres per bin, 38,373 for
+299.79). A value r < 0 gives range 0 and r > 1,048,575 gives 1,048,575, both with the clamp flag.
+
+Weather classifier
+------------------
+
+After all 16 pixels of a frame are in the candidate store, each valid soft candidate (all eight ranks of
+every pixel) is tested:
+
+* Fog: at least ``FOG_K`` pixels, its own included, hold a valid soft candidate whose bin is within two of
+  its bin (\|difference\| <= 2).
+* Rain: not fog, a previous frame exists, and in the previous frame the same pixel held no valid soft
+  candidate within two bins.
+* Otherwise, with no previous frame, the candidate is reported as uncertain instead of soft.
+
+A previous frame exists when the last frame processed was this frame's number minus one and ``ENABLE``
+has not been cleared since. The previous-frame memory keeps the bins and soft bits of all candidates of
+the last processed frame. Protected candidates count for the fog and rain tests of others, but are never
+suppressed. An unprotected fog or rain candidate is suppressed, and counted in the pixel's suppressed
+count and in ``FOG_COUNT`` or ``RAIN_COUNT`` (fog first when both could apply, which cannot happen by the
+rules).
+
+With ``WEATHER_EN`` = 0, every unprotected soft candidate is suppressed and counted in the pixel only.
+
+Slots
+~~~~~
+
+The survivors fill the four echo slots in list order, which puts protected candidates first. When there
+are more than four, the overflow flag is set. The filled slots are then written in ascending range, ties
+in list order. The echo count is the number of filled slots, and empty slots follow as zero beats.
+
+Records
+-------
+
+Each frame gives 16 records, pixels 0 to 15 in order, of five 64-bit beats. ``tlast`` is high on the fifth.
+Reserved bits are zero.
+
+Status beat (beat 0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 15:0
+     - FRAME
+     - frame number, 0 for the first frame after reset, one per opened frame, wraps at 65,536
+   * - 19:16
+     - PIXEL
+     - pixel (lane)
+   * - 22:20
+     - ECHOES
+     - number of filled slots, 0 to 4
+   * - 23
+     - OVERFLOW
+     - more than four survivors
+   * - 35:24
+     - AMBIENT
+     - noise floor, 1/16 count per bin, saturated
+   * - 47:36
+     - DROPS
+     - the lane's drop count for the frame
+   * - 51:48
+     - SUPPRESSED
+     - suppressed candidates, 0 to 8
+   * - 52
+     - OVERRUN
+     - the frame was dropped, no echoes
+   * - 53
+     - HOT
+     - the lane was masked as hot
+   * - 54
+     - PILEUP
+     - a bin was clamped or the pixel was cut off
+   * - 55, 56, 57
+     - REPEAT, SKIP, ID_ERROR
+     - shot-ID flags of the frame
+   * - 58
+     - LONG
+     - span above ``SHOTS_PER_FRAME``
+   * - 59
+     - SHORT
+     - closed by clearing ``ENABLE``
+   * - 60
+     - NO_PREV
+     - no previous frame for the rain test
+
+A dropped frame's records carry FRAME, PIXEL, OVERRUN, DROPS and HOT, and zero elsewhere.
+
+Echo beat (beats 1 to 4, one per slot):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 19:0
+     - RANGE
+     - 0.5 mm units
+   * - 35:20
+     - INTENSITY
+     - prominence, UQ12.4
+   * - 41:36
+     - WIDTH
+     - bins
+   * - 47:42
+     - RISE
+     - bins
+   * - 49:48
+     - CLASS
+     - 0 empty, 1 hard, 2 uncertain, 3 soft
+   * - 50
+     - VALID
+     - slot filled
+   * - 51
+     - PROTECTED
+     - keep guard held
+   * - 52
+     - CLAMP
+     - range clamped
+   * - 63:53
+     - BIN
+     - bin of the maximum
+
+Snapshot
+--------
+
+When ``SNAP_CFG.ENABLE`` is set for a frame, the raw histogram of pixel ``SNAP_CFG.PIXEL`` is sent as one
+header beat and 512 data beats, ``tlast`` on the last. The header is {32'b0, 12'b0, PIXEL[3:0], FRAME[15:0]}
+with bit 63 set when an earlier snapshot was skipped. Data beat *w* holds bins 4w to 4w + 3, bin 4w + k in
+bits [16k+11:16k] with bits [16k+15:16k+12] zero. The histogram is copied into a buffer of its own as
+pass 1 reads it, so a slow snapshot sink never stalls the engines. If the buffer is still being sent when
+the next snapshot would start, that snapshot is skipped and the flag is set in the next header that is
+sent. ``IRQ_STATUS.SNAPSHOT`` is set when the last beat is taken.
+
+Registers
+---------
+
+All registers are 32 bits. Reserved bits read 0. An access to an address not in the table, a write with
+``pstrb_i`` other than 0xF, a write to a read-only register, or a write of an illegal value ends with
+``pslverr_o`` high and changes nothing. Parameters are shadowed: a write lands in the shadow register,
+which a read returns, and a frame uses the shadow values present when it opens. An APB write in the same
+cycle as a frame opens is not seen by that frame.
+
+Statistics counters count events since reset or the last ``STAT_CLEAR`` and saturate at 4,095. A clear
+and an increment in the same cycle leave 0. When any counter reaches 4,095, ``IRQ_STATUS.SATURATION`` is
+set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 10 12 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE. [1] STAT_CLEAR, write 1 to clear all statistics, reads 0
+   * - 0x004
+     - STATUS
+     - RO
+     - 0
+     - [0] INIT_DONE. [1] FRAME_OPEN. [2] PROCESSING (a bank is draining). [7:4] TOKENS in the queue
+   * - 0x008
+     - BUILD
+     - RO
+     - build
+     - [0] PILEUP_EN. [1] WEATHER_EN. [2] SNAPSHOT_EN. [12:8] lanes (16). [27:16] bins (2,048)
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] FRAME_DONE (a frame's last record left). [1] OVERRUN. [2] PARITY. [3] HOT. [4] SHOT_ID.
+       [5] SATURATION. [6] SNAPSHOT. A set and a clear of one bit in the same cycle leave it set
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [6:0], ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE
+   * - 0x014
+     - FRAME_COUNT
+     - RO
+     - 0
+     - [11:0] frames opened
+   * - 0x018
+     - OVERRUN_COUNT
+     - RO
+     - 0
+     - [11:0] frames dropped
+   * - 0x01C
+     - MISSING_COUNT
+     - RO
+     - 0
+     - [11:0] missed shot IDs of skips
+   * - 0x020
+     - DUP_COUNT
+     - RO
+     - 0
+     - [11:0] repeated shot IDs
+   * - 0x024
+     - ID_ERROR_COUNT
+     - RO
+     - 0
+     - [11:0] shot-ID errors
+   * - 0x028
+     - FOG_COUNT
+     - RO
+     - 0
+     - [11:0] suppressed fog candidates
+   * - 0x02C
+     - RAIN_COUNT
+     - RO
+     - 0
+     - [11:0] suppressed rain candidates
+   * - 0x030
+     - LAST_FRAME
+     - RO
+     - 0
+     - [15:0] number of the frame whose last record left most recently
+   * - 0x040
+     - FRAME_CFG
+     - RW
+     - 0x02BC0040
+     - [8:0] SHOTS_PER_FRAME, 1 to 400. [31:16] LISTEN_TIMEOUT, cycles
+   * - 0x044
+     - WINDOW
+     - RW
+     - 0x07FF0000
+     - [10:0] BLANK_END. [26:16] RANGE_LIMIT
+   * - 0x048
+     - HOT_CFG
+     - RW
+     - 0
+     - [15:0] HOT_LIMIT, 0 is off
+   * - 0x04C
+     - SHOT_CFG
+     - RW
+     - 0x00010004
+     - [7:0] SKIP_MAX. [20:16] SPAD_COUNT, 1 to 16
+   * - 0x050
+     - PILEUP_CFG
+     - RW
+     - 0x00000008
+     - [15:0] PILEUP_DMIN
+   * - 0x054
+     - TAPS
+     - RW
+     - 0x01030301
+     - [7:0] TAP0. [15:8] TAP1. [23:16] TAP2. [31:24] TAP3
+   * - 0x058
+     - FILTER
+     - RW
+     - 0x50304003
+     - [3:0] SHIFT. [15:8] THR_K. [23:16] PROM_K. [31:24] KEEP_K, all K UQ4.4
+   * - 0x05C
+     - MIN_HEIGHT
+     - RW
+     - 0x00000030
+     - [19:0] UQ16.4
+   * - 0x060
+     - NOISE_MIN
+     - RW
+     - 0x00000010
+     - [19:0] UQ16.4
+   * - 0x064
+     - CLASS_CFG
+     - RW
+     - 0xA0500C06
+     - [5:0] HARD_WIDTH. [13:8] SOFT_WIDTH. [23:16] HARD_RATIO. [31:24] SOFT_RATIO
+   * - 0x068
+     - WEATHER_CFG
+     - RW
+     - 0x0004014D
+     - [10:0] NEAR_BIN. [20:16] FOG_K, 1 to 16
+   * - 0x06C
+     - RANGE_CFG
+     - RW
+     - 0xFFF895E5
+     - [15:0] RANGE_SCALE. [31:16] RANGE_OFFSET, signed
+   * - 0x070
+     - SNAP_CFG
+     - RW
+     - 0
+     - [3:0] PIXEL. [8] ENABLE
+   * - 0x100 + 32 l + 4 r
+     - DROP[l][r]
+     - RO
+     - 0
+     - [11:0] drops of lane l (0 to 15) for reason r (0 parity, 1 window, 2 hot, 3 overrun, 4 FIFO)
+
+An illegal value is a SHOTS_PER_FRAME outside 1 to 400, a SPAD_COUNT outside 1 to 16 or a FOG_K outside
+1 to 16. ``STATUS.TOKENS`` and ``STATUS.PROCESSING`` are for debug and have no fixed timing.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - event and strobe in one cycle
+     - the event belongs to the state after the strobe
+   * - strobe that closes a frame and opens the next
+     - both in that cycle, the old frame's drop counts are taken before the cycle's events are counted
+   * - APB write of a parameter and frame open in one cycle
+     - the frame takes the old value, the next frame the new one
+   * - read-and-clear of a bank word and an event for it
+     - cannot meet: a bank drains only when none of its events is in flight
+   * - bank freed and frame opening in one cycle
+     - the frame is dropped unless the other bank is free
+   * - W1C and a new interrupt event in one cycle
+     - the bit stays set
+   * - ``STAT_CLEAR`` and a counter increment in one cycle
+     - the counter reads 0
+   * - ``ENABLE`` cleared and a strobe in one cycle
+     - the strobe still counts for the open frame, which is closed from the next edge
+   * - two engines reading the bank
+     - free order, they read different lanes
