@@ -1,13 +1,13 @@
-// Idle-bank read and clear port, one per pixel engine
+// Idle-bank read and clear port of one pixel engine
 interface kl_bank_if;
   import kl_pkg::*;
 
-  logic [ENGINES-1:0]                   req_valid;
-  logic [ENGINES-1:0][LANE_W-1:0]       req_lane;
-  logic [ENGINES-1:0]                   req_bank;
-  logic [ENGINES-1:0][WORD_ADDR_W-1:0]  req_word;
-  logic [ENGINES-1:0]                   rsp_valid;
-  logic [ENGINES-1:0][WORD_W-1:0]       rsp_data;
+  logic                   req_valid;
+  logic [LANE_W-1:0]      req_lane;
+  logic                   req_bank;
+  logic [WORD_ADDR_W-1:0] req_word;
+  logic                   rsp_valid;
+  logic [WORD_W-1:0]      rsp_data;
 
   modport eng(
       output req_valid, output req_lane, output req_bank, output req_word, input rsp_valid,

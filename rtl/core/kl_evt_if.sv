@@ -7,16 +7,15 @@ interface kl_evt_if;
   logic [LANES-1:0]                bank;
   logic [LANES-1:0]                ready;
   logic [BANKS-1:0]                pipe_busy;
-  logic                            bin_saturated;
   logic                            init_done;
 
   modport src(output valid, output bin, output bank, input ready, input init_done);
   modport dst(
-      input valid, input bin, input bank, output ready, output pipe_busy, output bin_saturated,
+      input valid, input bin, input bank, output ready, output pipe_busy,
       output init_done
   );
   modport mon(
-      input valid, input bin, input bank, input ready, input pipe_busy, input bin_saturated,
+      input valid, input bin, input bank, input ready, input pipe_busy,
       input init_done
   );
 endinterface
