@@ -1,0 +1,15 @@
+# Commands of the simulator, synthesis lint, synthesis, router and equivalence checker.
+# Everything outside tools/ reaches these tools only through the variables below.
+
+SIM        ?= poppy sim
+SIM_FLAGS  ?= --timescale 1ns/1ps
+# $(call sim_run,FILELIST,TOP,SEED,EXTRA,LOG)
+sim_run     = $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4) > $(5) 2>&1
+
+ELAB       ?= gatesyn lint
+ELAB_FLAGS ?= --rules chip --no-latches --check-all --blackbox fakeregfile_128x64 \
+              --blackbox fakeram7_2048x39
+# $(call elab_run,FILELIST,TOP,LOG)
+elab_run    = $(ELAB) --top $(2) $(ELAB_FLAGS) -f $(1) > $(3) 2>&1
+
+SYNTH      ?= gatesyn
