@@ -331,13 +331,14 @@ The reciprocal of D (1 <= D < 2^24 here): p = floor(log2 D). m = (D << 16) >> p,
 s = (m >> 10) & 63. X0 = SEED[s], where SEED[s] = (2^24 // (129 + 2s) + 1) >> 1 (integer division).
 E = 2^17 - ((m × X0) >> 16). X1 = (X0 × E) >> 16.
 
-The ratio: R = min((h × X1) >> p, 65535), which is h/D in UQ0.16.
+The ratio: R = min(((h × X1) << 8) >> p, 2^24 - 1), which is h/D in UQ0.24.
 
-The log: t = R >> 10, f = R & 1023. LN[k] = round(-ln(1 - k/64) × 4096) for k = 0 to 63 and LN[64] =
-round(ln(4096) × 4096) = 34,070, where round is to nearest, ties up. L = LN[t] + (((LN[t+1] - LN[t]) ×
-f) >> 10), a UQ4.12 value.
+The log: t = R >> 18, f = R & (2^18 - 1). LN[k] = round(-ln(1 - k/64) × 2^20) for k = 0 to 63 and
+LN[64] = round(ln(4096) × 2^20) = 8,721,810, where round is to nearest, ties up. L = LN[t] +
+(((LN[t+1] - LN[t]) × f) >> 18), a UQ4.20 value.
 
-The correction: c = min((N × L) >> 8, 0xFFFFF). c is UQ16.4 in count units.
+The correction: c = min((N × L) >> 16, 0xFFFFF). c is UQ16.4 in count units. The ratio and the log keep
+24 fraction bits because N reaches 65,535: with fewer, a single count in an early bin would vanish.
 
 With ``PILEUP_EN`` = 0, c = h × 16 for every bin and nothing is cut off or clamped.
 
