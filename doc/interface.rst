@@ -255,6 +255,10 @@ A strobe that arrives while a frame is open is handled in this order:
    (with span one, not compared, as above). Otherwise the strobe adds one shot to the span and is
    classified as in the table.
 
+So a strobe that closes a frame only passes on the missed shots of a skip (with the skip flag and
+``MISSING_COUNT``) to the old frame. A repeat or ID error on that strobe is neither flagged nor counted.
+A ``LISTEN_TIMEOUT`` of 0 acts as 1.
+
 A frame also closes when its span is at least ``SHOTS_PER_FRAME`` and ``LISTEN_TIMEOUT`` cycles have
 passed since its last strobe: with the last strobe at edge *s*, events up to edge *s* +
 ``LISTEN_TIMEOUT`` - 1 belong to the frame, and the frame is closed from edge *s* + ``LISTEN_TIMEOUT``
@@ -302,8 +306,9 @@ at most five tokens (draining frame, run, full frame, run, newly opened frame) a
 The records of a dropped frame carry the per-lane drop counts and hot flags that were collected since the
 last dropped frame of the same run was written, in the records of the last closed frame at the moment
 the formatter starts writing, and zero drop counts in the other frames written together with it. The sum
-of a lane's drop counts over all records of a run is therefore exact, while the split between frames
-depends on when the formatter reaches the run.
+of a lane's drop counts over all records of a run is therefore exact (unless a batch saturates at
+4,095), while the split between frames depends on when the formatter reaches the run. The hot flag of a
+run's records follows the same rule, as the OR over the batch.
 
 Processing
 ----------
@@ -439,7 +444,10 @@ every pixel) is tested:
 * Otherwise, with no previous frame, the candidate is reported as uncertain instead of soft.
 
 A previous frame exists when the last frame processed was this frame's number minus one and ``ENABLE``
-has not been cleared since. The previous-frame memory keeps the bins and soft bits of all candidates of
+has not been cleared since (a reset also ends it). The previous-frame memory takes the soft bits as pass 2
+set them, before any change to uncertain, and includes suppressed candidates. A protected soft candidate
+that is neither fog nor rain is reported as uncertain when there is no previous frame, like any other.
+The NO_PREV flag is reported in both builds. The previous-frame memory keeps the bins and soft bits of all candidates of
 the last processed frame. Protected candidates count for the fog and rain tests of others, but are never
 suppressed. An unprotected fog or rain candidate is suppressed, and counted in the pixel's suppressed
 count and in ``FOG_COUNT`` or ``RAIN_COUNT`` (fog first when both could apply, which cannot happen by the

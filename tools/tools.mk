@@ -13,3 +13,6 @@ ELAB_FLAGS ?= --rules chip --no-latches --check-all --blackbox fakeregfile_128x6
 elab_run    = $(ELAB) --top $(2) $(ELAB_FLAGS) -f $(1) > $(3) 2>&1
 
 SYNTH      ?= gatesyn
+
+tools-check:
+	@for tool in poppy gatesyn; do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
