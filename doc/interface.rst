@@ -257,7 +257,8 @@ A strobe that arrives while a frame is open is handled in this order:
 
 So a strobe that closes a frame only passes on the missed shots of a skip (with the skip flag and
 ``MISSING_COUNT``) to the old frame. A repeat or ID error on that strobe is neither flagged nor counted.
-A ``LISTEN_TIMEOUT`` of 0 acts as 1.
+A ``LISTEN_TIMEOUT`` of 0 acts as 1. When the timeout and a clear of ``ENABLE`` close a frame from the
+same edge, the timeout wins and the frame is not flagged short.
 
 A frame also closes when its span is at least ``SHOTS_PER_FRAME`` and ``LISTEN_TIMEOUT`` cycles have
 passed since its last strobe: with the last strobe at edge *s*, events up to edge *s* +

@@ -545,6 +545,9 @@ class Replay:
         if old_enable and not self.enable:
             self.session += 1
             if self.frame is not None:
+                # A timeout due at the same edge wins, so the frame is not short
+                self._advance(edge + 1)
+            if self.frame is not None:
                 self._close(edge + 1, short=1)
 
 

@@ -8,6 +8,8 @@ interface kl_frame_if;
 
   // Tracker side
   logic                               open;
+  kl_param_t                          open_param;
+  logic                               open_first;
   logic                               close;
   logic [SPAN_W-1:0]                  close_span;
   kl_shot_flags_t                     close_flags;
@@ -17,16 +19,19 @@ interface kl_frame_if;
   logic [BANKS-1:0]                   ingest_busy;
 
   modport seq(
-      output free_valid, output free_bank, input open, input close, input close_span,
+      output free_valid, output free_bank, input open, input open_param, input open_first,
+      input close, input close_span,
       input close_flags, input close_drops, input close_hot, input frame_open, input ingest_busy
   );
   modport trk(
-      input free_valid, input free_bank, output open, output close, output close_span,
+      input free_valid, input free_bank, output open, output open_param, output open_first,
+      output close, output close_span,
       output close_flags, output close_drops, output close_hot, output frame_open,
       output ingest_busy
   );
   modport mon(
-      input free_valid, input free_bank, input open, input close, input close_span,
+      input free_valid, input free_bank, input open, input open_param, input open_first,
+      input close, input close_span,
       input close_flags, input close_drops, input close_hot, input frame_open, input ingest_busy
   );
 endinterface
