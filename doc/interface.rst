@@ -197,7 +197,8 @@ lane's drop counter for that reason, and no other counter.
 operation the accumulator never stalls after ``INIT_DONE``, so the FIFO drop is a guard that is only
 reached in the accumulator's own testbench.
 
-An accepted event increments its bin in the lane's bank of the frame by one. A bin saturates at 4,095
+An accepted event increments its bin in the lane's bank of the frame by one. A bank is kept as 512 words
+of four bins, bin 4w + k in bits [12k+11:12k] of word w. A bin saturates at 4,095
 (``IRQ_STATUS.SATURATION`` is set when a bin reaches 4,095).
 
 Frame attribution

@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""Vectors for the Coates pipeline testbench, from the pass 1 formulas of the interface specification.
+
+Each line of OUTDIR/vectors.txt holds, in hex: h, S, N, PILEUP_DMIN, c, flags (bit 0 clamp, bit 1
+cut-off) with pile-up correction, and c without it.
+"""
+
+import argparse
+import math
+import random
+from collections import Counter
+from pathlib import Path
+
+CNT_MAX = (1 << 12) - 1
+S_MAX = (1 << 23) - 1
+N_MAX = (1 << 16) - 1
+N_REAL_MAX = 4095 * 16
+C_MAX = (1 << 20) - 1
+
+
+def make_seed():
+    return [(2**24 // (129 + 2 * s) + 1) >> 1 for s in range(64)]
+
+
+def make_ln():
+    table = []
+    for k in range(64):
+        x = -math.log(1.0 - k / 64.0) * 4096.0
+        # Far enough from a tie that double precision rounds it right
+        assert k == 0 or abs(x - math.floor(x) - 0.5) > 1e-6, k
+        table.append(math.floor(x + 0.5))
+    last = math.floor(math.log(4096.0) * 4096.0 + 0.5)
+    assert last == 34070
+    table.append(last)
+    return table
+
+
+SEED = make_seed()
+LN = make_ln()
+
+
+class Coverage:
+    def __init__(self):
+        self.kinds = Counter()
+        self.seed_index = set()
+        self.log_index = set()
+        self.log2 = set()
+        self.ratio_clamped = 0
+        self.value_clamped = 0
+
+
+def correct(h, s, n, dmin, cov=None):
+    """Return (c, clamp, cutoff) with pile-up correction."""
+    d = n - s
+    if d < dmin:
+        kind = "cutoff"
+        result = (0, 0, 1)
+    elif h == 0:
+        kind = "empty"
+        result = (0, 0, 0)
+    elif d <= h:
+        kind = "clamp"
+        result = (C_MAX, 1, 0)
+    else:
+        kind = "compute"
+        p = d.bit_length() - 1
+        m = (d << 16) >> p
+        assert (1 << 16) <= m < (1 << 17)
+        s_index = (m >> 10) & 63
+        x0 = SEED[s_index]
+        e = (1 << 17) - ((m * x0) >> 16)
+        x1 = (x0 * e) >> 16
+        r = (h * x1) >> p
+        if r > 65535:
+            r = 65535
+            if cov:
+                cov.ratio_clamped += 1
+        t = r >> 10
+        f = r & 1023
+        ln = LN[t] + (((LN[t + 1] - LN[t]) * f) >> 10)
+        c = (n * ln) >> 8
+        if c > C_MAX:
+            c = C_MAX
+            if cov:
+                cov.value_clamped += 1
+        if cov:
+            cov.seed_index.add(s_index)
+            cov.log_index.add(t)
+            cov.log2.add(p)
+        result = (c, 0, 0)
+    if cov:
+        cov.kinds[kind] += 1
+    return result
+
+
+def vectors(rng, random_count):
+    out = []
+
+    def add(h, s, n, dmin):
+        assert 0 <= h <= CNT_MAX and 0 <= s <= S_MAX and 0 <= n <= N_MAX and 0 <= dmin <= 0xFFFF
+        out.append((h, s, n, dmin))
+
+    # h = 0 across D, including D at and below the cut-off limit
+    for d in (-5, -1, 0, 1, 2, 7, 8, 9, 100, 4096, 65535):
+        for dmin in (0, 8):
+            n = N_MAX if d >= 0 else 100
+            add(0, n - d, n, dmin)
+
+    # D <= h: clamp at D = h, D = 1 and D = 0 (PILEUP_DMIN = 0)
+    for h in (1, 2, 3, 100, 4095):
+        for d in (h, h // 2, 1, 0):
+            add(h, 60000 - d, 60000, 0)
+        add(h, 60000 - h, 60000, min(h, 8))
+
+    # D < 0 and D < PILEUP_DMIN: cut off, h at both ends
+    for h in (0, 1, 4095):
+        for d, dmin in ((-1, 0), (-8388607 + 65520, 0), (7, 8), (0, 1), (65519, 65535), (100, 0xFFFF)):
+            n = 65520
+            add(h, n - d, n, dmin)
+    # D just at the limit is not cut off
+    for h in (1, 5, 6):
+        add(h, 1000 - 6, 1000, 6)
+
+    # Largest N and S
+    for n in (N_MAX, N_REAL_MAX):
+        for s in (0, 1, S_MAX, N_MAX - 1, n - CNT_MAX - 1):
+            for h in (1, CNT_MAX, 2048):
+                add(h, s, n, 8)
+    add(CNT_MAX, 0, N_MAX, 0)
+    add(CNT_MAX, N_MAX - CNT_MAX - 1, N_MAX, 0)
+
+    # Every D from 2 up, with the largest h below D and a random one
+    for d in range(2, N_MAX + 1):
+        n = d if d > N_REAL_MAX else rng.randint(d, N_MAX)
+        s = n - d
+        h_top = min(d - 1, CNT_MAX)
+        add(h_top, s, n, rng.choice((0, 1, 2)))
+        add(rng.randint(1, h_top), s, n, 0)
+
+    # Every h against a few D
+    for d in (4097, 8191, 30000, 65535):
+        for h in range(1, CNT_MAX + 1):
+            add(h, N_MAX - d, N_MAX, 8)
+
+    # Random: realistic spans, sums along a pixel, and raw 23-bit sums
+    for _ in range(random_count):
+        choice = rng.random()
+        n = rng.randint(1, 4095) * rng.randint(1, 16)
+        if choice < 0.4:
+            s = rng.randint(0, n)
+        elif choice < 0.8:
+            s = max(0, n - rng.randint(0, 64))
+        else:
+            s = rng.randint(0, S_MAX)
+        h = rng.choice((0, rng.randint(0, 15), rng.randint(0, CNT_MAX)))
+        dmin = rng.choice((0, 8, rng.randint(0, 64), rng.randint(0, 0xFFFF)))
+        add(h, s, n, dmin)
+
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("outdir", type=Path)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--random", type=int, default=20000)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    cov = Coverage()
+    args.outdir.mkdir(parents=True, exist_ok=True)
+    lines = []
+    for h, s, n, dmin in vectors(rng, args.random):
+        c, clamp, cutoff = correct(h, s, n, dmin, cov)
+        plain = h * 16
+        flags = clamp | (cutoff << 1)
+        lines.append(f"{h:03x} {s:06x} {n:04x} {dmin:04x} {c:05x} {flags:x} {plain:05x}\n")
+    (args.outdir / "vectors.txt").write_text("".join(lines))
+
+    # Coverage of the cases the testbench must see
+    assert all(cov.kinds[k] > 0 for k in ("cutoff", "empty", "clamp", "compute"))
+    assert cov.seed_index == set(range(64))
+    assert cov.log_index == set(range(64))
+    assert cov.log2 == set(range(1, 16))
+    print(f"{len(lines)} vectors, kinds {dict(cov.kinds)}, value clamped {cov.value_clamped}, "
+          f"ratio clamped {cov.ratio_clamped}")
+
+
+if __name__ == "__main__":
+    main()

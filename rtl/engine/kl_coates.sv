@@ -1,0 +1,323 @@
+// Coates pile-up correction, one bin per cycle
+// We compute c = -N ln(1 - h/D) with D = N - S in the fixed-point steps of the specification: a
+// table seed for 1/D refined by one Newton-Raphson step, the ratio h/D, and a 64-step log table
+// with linear interpolation. A high stall freezes every stage, so a bin enters, and a result
+// leaves, in a cycle where its valid is high and stall is low. Without PILEUP_EN, c = 16h.
+module kl_coates
+  import kl_pkg::*;
+  import kl_coates_tables_pkg::*;
+#(
+    parameter int PILEUP_EN = 1,
+    parameter int TAG_W = BIN_W,
+    localparam int DMIN_W = 16
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              stall,
+    input  logic              in_valid,
+    input  logic [ CNT_W-1:0] in_count,
+    // Not used when PILEUP_EN = 0
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [   S_W-1:0] in_sum,
+    input  logic [   N_W-1:0] in_shots,
+    input  logic [DMIN_W-1:0] in_dmin,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [ TAG_W-1:0] in_tag,
+    output logic              out_valid,
+    output logic [   C_W-1:0] out_value,
+    output logic              out_clamp,
+    output logic              out_cutoff,
+    output logic [ TAG_W-1:0] out_tag
+);
+
+  localparam logic [C_W-1:0] C_MAX = '1;
+  localparam int M_W = N_W + 1;  // normalized D, 2^16 <= m < 2^17
+  localparam int P_W = 4;  // floor(log2 D)
+  localparam int E_W = 17;  // Newton-Raphson factor, UQ1.16
+  localparam int X1_W = 17;
+  localparam int R_W = 16;  // h/D, UQ0.16
+  localparam int RATIO_W = CNT_W + X1_W;
+  localparam int T_W = 6;
+  localparam int F_W = 10;
+  localparam int STEP_W = 15;
+  localparam int L_W = 16;  // log, UQ4.12
+  localparam int CORR_W = N_W + L_W;
+
+  typedef logic [LN_W-1:0] ln_row_t[2**T_W];
+
+  // LN[t] and LN[t + 1] as two tables of 2^6 entries each
+  function automatic ln_row_t ln_row(int offset);
+    for (int index = 0; index < 2 ** T_W; index++) begin
+      ln_row[index] = LN[index+offset];
+    end
+  endfunction
+
+  localparam ln_row_t LN_BASE = ln_row(0);
+  localparam ln_row_t LN_NEXT = ln_row(1);
+
+  if (PILEUP_EN != 0) begin : g_coates
+
+    localparam int STAGES = 13;
+    localparam logic [E_W:0] E_ONE = 1 << E_W;
+
+    // Fields that ride along to the end
+    typedef struct packed {
+      logic [TAG_W-1:0] tag;
+      logic [N_W-1:0]   shots;
+      logic             compute;
+      logic             clamp;
+      logic             cutoff;
+    } side_t;
+
+    logic        [      STAGES:1] valid_q;
+    side_t                        side_q       [2:STAGES];
+    logic                         advance;
+
+    // Stage 1: D = N - S
+    logic signed [       D_W-1:0] diff_q;
+    logic        [     CNT_W-1:0] count1_q;
+    logic        [    DMIN_W-1:0] dmin_q;
+    logic        [     TAG_W-1:0] tag1_q;
+    logic        [       N_W-1:0] shots1_q;
+
+    // Stage 2: bypass decision and log2 D
+    logic                         cut;
+    logic                         empty;
+    logic                         full;
+    logic        [       P_W-1:0] log2_d;
+    logic        [       N_W-1:0] diff2_q;
+    logic        [       P_W-1:0] log2_q       [     2:7];
+    logic        [     CNT_W-1:0] count_q      [     2:6];
+
+    // Stage 3: normalize and seed
+    logic        [       M_W-1:0] norm;
+    logic        [       M_W-1:0] norm_q;
+    logic        [    SEED_W-1:0] seed_q       [     3:5];
+
+    // Stages 4 to 6: Newton-Raphson step
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic        [M_W+SEED_W-1:0] norm_seed;
+    logic        [SEED_W+E_W-1:0] refined;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic        [       E_W-1:0] unity_q;
+    logic        [       E_W-1:0] factor_q;
+    logic        [      X1_W-1:0] recip_q;
+
+    // Stages 7 and 8: ratio h/D
+    logic        [   RATIO_W-1:0] ratio_full_q;
+    logic        [   RATIO_W-1:0] ratio_shift;
+    logic        [       R_W-1:0] ratio_q;
+
+    // Stages 9 to 11: log table and interpolation
+    logic        [       T_W-1:0] ln_index;
+    logic        [    STEP_W-1:0] ln_step_q;
+    logic        [      LN_W-1:0] ln_base_q    [    9:10];
+    logic        [       F_W-1:0] ln_frac_q;
+    logic        [STEP_W+F_W-1:0] ln_interp_q;
+    logic        [       L_W-1:0] log_q;
+
+    // Stages 12 and 13: scale by N and clamp
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic        [    CORR_W-1:0] corr_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic        [       C_W-1:0] value_q;
+
+    assign advance = !stall;
+
+    // Valid and side fields
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid_q <= '0;
+      end else if (advance) begin
+        valid_q <= {valid_q[STAGES-1:1], in_valid};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        side_q[2].tag     <= tag1_q;
+        side_q[2].shots   <= shots1_q;
+        side_q[2].compute <= !cut && !empty && !full;
+        side_q[2].clamp   <= !cut && !empty && full;
+        side_q[2].cutoff  <= cut;
+        for (int stage = 3; stage <= STAGES; stage++) begin
+          side_q[stage] <= side_q[stage-1];
+        end
+      end
+    end
+
+    // Stage 1
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        diff_q   <= $signed({{(D_W - N_W) {1'b0}}, in_shots}) - $signed({1'b0, in_sum});
+        count1_q <= in_count;
+        dmin_q   <= in_dmin;
+        tag1_q   <= in_tag;
+        shots1_q <= in_shots;
+      end
+    end
+
+    // Stage 2
+    assign cut   = diff_q < $signed({{(D_W - DMIN_W) {1'b0}}, dmin_q});
+    assign empty = count1_q == '0;
+    assign full  = diff_q <= $signed({{(D_W - CNT_W) {1'b0}}, count1_q});
+
+    always_comb begin
+      log2_d = '0;
+      for (int bit_index = 1; bit_index < N_W; bit_index++) begin
+        if (diff_q[bit_index]) begin
+          log2_d = P_W'(bit_index);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        diff2_q    <= diff_q[N_W-1:0];
+        log2_q[2]  <= log2_d;
+        count_q[2] <= count1_q;
+      end
+    end
+
+    // Stage 3
+    assign norm = {1'b0, diff2_q} << (5'(N_W) - 5'(log2_q[2]));
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        norm_q     <= norm;
+        seed_q[3]  <= SEED[norm[N_W-1-:6]];
+        log2_q[3]  <= log2_q[2];
+        count_q[3] <= count_q[2];
+      end
+    end
+
+    // Stage 4: m X0
+    assign norm_seed = norm_q * seed_q[3];
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        unity_q    <= norm_seed[M_W+SEED_W-1-:E_W];
+        seed_q[4]  <= seed_q[3];
+        log2_q[4]  <= log2_q[3];
+        count_q[4] <= count_q[3];
+      end
+    end
+
+    // Stage 5: E = 2^17 - (m X0 >> 16)
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        factor_q   <= E_W'(E_ONE - {1'b0, unity_q});
+        seed_q[5]  <= seed_q[4];
+        log2_q[5]  <= log2_q[4];
+        count_q[5] <= count_q[4];
+      end
+    end
+
+    // Stage 6: X1 = X0 E >> 16
+    assign refined = seed_q[5] * factor_q;
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        recip_q    <= refined[SEED_W+E_W-1-:X1_W];
+        log2_q[6]  <= log2_q[5];
+        count_q[6] <= count_q[5];
+      end
+    end
+
+    // Stage 7: h X1
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        ratio_full_q <= count_q[6] * recip_q;
+        log2_q[7]    <= log2_q[6];
+      end
+    end
+
+    // Stage 8: R = min(h X1 >> p, 65535)
+    assign ratio_shift = ratio_full_q >> log2_q[7];
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        ratio_q <= (ratio_shift[RATIO_W-1:R_W] != '0) ? '1 : ratio_shift[R_W-1:0];
+      end
+    end
+
+    // Stage 9: table pair
+    assign ln_index = ratio_q[R_W-1-:T_W];
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        ln_base_q[9] <= LN_BASE[ln_index];
+        ln_step_q    <= STEP_W'(LN_NEXT[ln_index] - LN_BASE[ln_index]);
+        ln_frac_q    <= ratio_q[F_W-1:0];
+      end
+    end
+
+    // Stage 10: interpolation product
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        ln_interp_q   <= ln_step_q * ln_frac_q;
+        ln_base_q[10] <= ln_base_q[9];
+      end
+    end
+
+    // Stage 11: L
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        log_q <= ln_base_q[10] + L_W'(ln_interp_q >> F_W);
+      end
+    end
+
+    // Stage 12: N L
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        corr_q <= side_q[11].shots * log_q;
+      end
+    end
+
+    // Stage 13: c = min(N L >> 8, 0xFFFFF), or the bypass value
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        if (side_q[12].compute) begin
+          value_q <= (corr_q[CORR_W-1:C_W+8] != '0) ? C_MAX : corr_q[C_W+7:8];
+        end else begin
+          value_q <= side_q[12].clamp ? C_MAX : '0;
+        end
+      end
+    end
+
+    assign out_valid  = valid_q[STAGES];
+    assign out_value  = value_q;
+    assign out_clamp  = side_q[STAGES].clamp;
+    assign out_cutoff = side_q[STAGES].cutoff;
+    assign out_tag    = side_q[STAGES].tag;
+
+  end else begin : g_plain
+
+    logic             valid_q;
+    logic [  C_W-1:0] value_q;
+    logic [TAG_W-1:0] tag_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid_q <= 1'b0;
+      end else if (!stall) begin
+        valid_q <= in_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!stall) begin
+        value_q <= C_W'({in_count, 4'b0});
+        tag_q   <= in_tag;
+      end
+    end
+
+    assign out_valid  = valid_q;
+    assign out_value  = value_q;
+    assign out_clamp  = 1'b0;
+    assign out_cutoff = 1'b0;
+    assign out_tag    = tag_q;
+
+  end
+
+endmodule

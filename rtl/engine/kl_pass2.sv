@@ -1,0 +1,381 @@
+// Pass 2 of a pixel engine: matched filter and echo finder
+//
+// A pixel handed over by pass 1 is read from its working buffer one bin per cycle, filtered and
+// streamed through the echo detector, whose maxima go into the ranked list as they are found. The
+// buffer is released as soon as its last bin has been read. When the pixel's last bin has left
+// the detector, each kept candidate goes through the divider and the range stage in list order and
+// is sent to the candidate store, followed by the pixel summary. Pixels are separated by 32 empty
+// slots, which are the zero levels that both neighbouring windows see outside bins 0 to 2,047, so
+// the next pixel can be read while the previous one is still in the detector or being sent.
+module kl_pass2
+  import kl_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+          kl_proc_if.use_ proc,
+          kl_pass_if.p2   pass,
+          kl_cand_if.eng  cand
+);
+  localparam int GAP = WINDOW_HALF;
+  localparam int GAP_W = $clog2(GAP);
+  localparam int FLUSH_W = 7;
+  localparam int LEVEL_PRODUCT_W = SQRT_W + 8;
+  localparam int SUBBIN_W = 8;
+  localparam int DIVIDEND_W = Y_W + SUBBIN_W;
+  localparam int DEN_W = Y_W + 2;
+
+  typedef struct packed {
+    logic last;
+    logic ctx;
+  } slot_tag_t;
+
+  typedef struct packed {
+    logic                  done;
+    logic                  ctx;
+    logic [CAND_IDX_W-1:0] rank;
+  } send_tag_t;
+
+  typedef struct packed {
+    send_tag_t        send;
+    logic             negative;
+    logic [BIN_W-1:0] bin;
+  } divide_tag_t;
+
+  // Start-up flush
+  logic [FLUSH_W-1:0] flush_count;
+  logic flushed;
+
+  // Pixel contexts, two so that one pixel can be read while the one before is sent
+  logic [1:0] ctx_busy;
+  logic [1:0][LANE_W-1:0] ctx_pixel;
+  logic [1:0][FLOOR_W-1:0] ctx_floor;
+  logic [1:0][SQRT_W-1:0] ctx_noise;
+  logic [1:0][Y_W-1:0] ctx_threshold;
+  kl_pixel_info_t [1:0] ctx_info;
+  logic [1:0][LEVEL_PRODUCT_W-1:0] ctx_prom;
+  logic [1:0][LEVEL_PRODUCT_W-1:0] ctx_keep;
+  logic write_ctx;
+  logic scale_pending;
+  logic scale_ctx;
+
+  // Reader
+  logic take;
+  logic reading;
+  logic [BIN_W-1:0] read_addr;
+  logic read_buffer;
+  logic read_ctx;
+  logic [GAP_W-1:0] gap_count;
+  logic read_last;
+  logic slot_valid;
+  slot_tag_t slot_tag;
+  logic count_valid;
+  slot_tag_t count_tag;
+  logic [C_W-1:0] count;
+
+  // Filter and detector
+  logic level_valid;
+  slot_tag_t level_tag;
+  logic [Y_W-1:0] level;
+  logic found_valid;
+  kl_cand_t found;
+  logic [Y_W-1:0] found_num;
+  logic found_num_negative;
+  logic [DEN_W-1:0] found_den;
+  logic end_valid;
+  logic end_ctx;
+
+  // List and sender
+  logic list_clear;
+  logic [CAND_IDX_W:0] list_count;
+  logic [CAND_IDX_W:0] issue_index;
+  logic [BIN_W-1:0] issue_bin;
+  logic [Y_W-1:0] issue_num;
+  logic issue_num_negative;
+  logic [DEN_W-1:0] issue_den;
+  kl_cand_t read_cand;
+  logic sending;
+  logic send_ctx;
+  logic issue_valid;
+  logic issue_done;
+  divide_tag_t issue_tag;
+  logic quotient_valid;
+  logic [FRAC_W-1:0] quotient;
+  logic quotient_overflow;
+  divide_tag_t quotient_tag;
+  logic range_valid;
+  logic signed [FRAC_W-1:0] range_frac;
+  logic [RANGE_W-1:0] range_value;
+  logic range_clamp;
+  send_tag_t range_tag;
+  kl_cand_t out_cand;
+
+  // Start-up flush of the detector lines, which are not reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_count <= '0;
+    end else if (!flushed) begin
+      flush_count <= flush_count + 1'b1;
+    end
+  end
+
+  assign flushed = &flush_count;
+
+  // Hand-over
+  assign pass.ready = flushed && !reading && gap_count == '0 && !ctx_busy[write_ctx];
+  assign take = pass.valid && pass.ready;
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      ctx_pixel[write_ctx] <= pass.pixel;
+      ctx_floor[write_ctx] <= pass.floor_level;
+      ctx_noise[write_ctx] <= pass.noise;
+      ctx_threshold[write_ctx] <= pass.threshold;
+      ctx_info[write_ctx] <= pass.info;
+    end
+    if (scale_pending) begin
+      ctx_prom[scale_ctx] <= proc.param.prom_k * ctx_noise[scale_ctx];
+      ctx_keep[scale_ctx] <= proc.param.keep_k * ctx_noise[scale_ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ctx <= 1'b0;
+      scale_pending <= 1'b0;
+      scale_ctx <= 1'b0;
+      ctx_busy <= '0;
+    end else begin
+      scale_pending <= take;
+      if (take) begin
+        write_ctx <= !write_ctx;
+        scale_ctx <= write_ctx;
+      end
+      for (int ctx = 0; ctx < 2; ctx++) begin
+        if (take && write_ctx == ctx[0]) begin
+          ctx_busy[ctx] <= 1'b1;
+        end else if (range_valid && range_tag.done && range_tag.ctx == ctx[0]) begin
+          ctx_busy[ctx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Buffer reads, one bin per cycle, then the gap
+  assign read_last = read_addr == BIN_W'(BINS - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading <= 1'b0;
+      read_addr <= '0;
+      read_buffer <= 1'b0;
+      read_ctx <= 1'b0;
+      gap_count <= '0;
+    end else if (take) begin
+      reading <= 1'b1;
+      read_addr <= '0;
+      read_buffer <= pass.buffer;
+      read_ctx <= write_ctx;
+    end else if (reading) begin
+      read_addr <= read_addr + 1'b1;
+      if (read_last) begin
+        reading <= 1'b0;
+        gap_count <= GAP_W'(GAP - 1);
+      end
+    end else if (gap_count != '0) begin
+      gap_count <= gap_count - 1'b1;
+    end
+  end
+
+  assign pass.rd_en = reading;
+  assign pass.rd_buffer = read_buffer;
+  assign pass.rd_addr = read_addr;
+
+  // The last read's data arrives in the release cycle, after which pass 1 may write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass.release_valid <= 1'b0;
+      pass.release_buffer <= 1'b0;
+    end else begin
+      pass.release_valid <= reading && read_last;
+      if (reading && read_last) begin
+        pass.release_buffer <= read_buffer;
+      end
+    end
+  end
+
+  // Read data register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= 1'b0;
+      slot_tag <= '0;
+      count_valid <= 1'b0;
+      count_tag <= '0;
+    end else begin
+      slot_valid <= reading;
+      slot_tag <= '{last: read_last, ctx: read_ctx};
+      count_valid <= slot_valid;
+      count_tag <= slot_tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count <= slot_valid ? pass.rd_data : '0;
+  end
+
+  // Filter
+  kl_echo_filter #(
+      .TAG_W($bits(slot_tag_t))
+  ) u_filter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .taps     (proc.param.taps),
+      .shift    (proc.param.filter_shift),
+      .in_valid (count_valid),
+      .in_tag   (count_tag),
+      .in_count (count),
+      .out_valid(level_valid),
+      .out_tag  (level_tag),
+      .out_level(level)
+  );
+
+  // Detector
+  kl_echo_detect u_detect (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hard_width       (proc.param.hard_width),
+      .soft_width       (proc.param.soft_width),
+      .hard_ratio       (proc.param.hard_ratio),
+      .soft_ratio       (proc.param.soft_ratio),
+      .near_bin         (proc.param.near_bin),
+      .threshold        (ctx_threshold),
+      .floor_level      (ctx_floor),
+      .prom_level       (ctx_prom),
+      .keep_level       (ctx_keep),
+      .in_valid         (level_valid),
+      .in_last          (level_tag.last),
+      .in_ctx           (level_tag.ctx),
+      .in_level         (level),
+      .cand_valid       (found_valid),
+      .cand             (found),
+      .cand_num         (found_num),
+      .cand_num_negative(found_num_negative),
+      .cand_den         (found_den),
+      .end_valid        (end_valid),
+      .end_ctx          (end_ctx)
+  );
+
+  // Candidate list, held from the pixel's end until its summary has been sent
+  assign list_clear = range_valid && range_tag.done;
+
+  kl_cand_list u_list (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (list_clear),
+      .in_valid          (found_valid),
+      .in_cand           (found),
+      .in_num            (found_num),
+      .in_num_negative   (found_num_negative),
+      .in_den            (found_den),
+      .issue_index       (issue_index[CAND_IDX_W-1:0]),
+      .issue_bin         (issue_bin),
+      .issue_num         (issue_num),
+      .issue_num_negative(issue_num_negative),
+      .issue_den         (issue_den),
+      .read_index        (range_tag.rank),
+      .read_cand         (read_cand),
+      .count             (list_count)
+  );
+
+  // Sender: kept candidates in list order, then the summary token
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sending <= 1'b0;
+      send_ctx <= 1'b0;
+      issue_index <= '0;
+    end else if (end_valid) begin
+      sending <= 1'b1;
+      send_ctx <= end_ctx;
+      issue_index <= '0;
+    end else if (sending) begin
+      if (issue_done) begin
+        sending <= 1'b0;
+      end else begin
+        issue_index <= issue_index + 1'b1;
+      end
+    end
+  end
+
+  assign issue_valid = sending;
+  assign issue_done = issue_index == list_count;
+  assign issue_tag = '{
+          send: '{done: issue_done, ctx: send_ctx, rank: issue_index[CAND_IDX_W-1:0]},
+          negative: issue_num_negative,
+          bin: issue_bin
+      };
+
+  // Sub-bin offset and range
+  kl_divider #(
+      .DIVIDEND_W(DIVIDEND_W),
+      .DIVISOR_W (DEN_W),
+      .QUOTIENT_W(FRAC_W),
+      .TAG_W     ($bits(divide_tag_t))
+  ) u_divider (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (issue_valid),
+      .in_dividend ({issue_num, {SUBBIN_W{1'b0}}}),
+      .in_divisor  (issue_den),
+      .in_tag      (issue_tag),
+      .out_valid   (quotient_valid),
+      .out_quotient(quotient),
+      .out_overflow(quotient_overflow),
+      .out_tag     (quotient_tag)
+  );
+
+  kl_range #(
+      .TAG_W($bits(send_tag_t))
+  ) u_range (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .range_offset(proc.param.range_offset),
+      .range_scale (proc.param.range_scale),
+      .in_valid    (quotient_valid),
+      .in_bin      (quotient_tag.bin),
+      .in_quotient (quotient),
+      .in_overflow (quotient_overflow),
+      .in_negative (quotient_tag.negative),
+      .in_tag      (quotient_tag.send),
+      .out_valid   (range_valid),
+      .out_frac    (range_frac),
+      .out_range   (range_value),
+      .out_clamp   (range_clamp),
+      .out_tag     (range_tag)
+  );
+
+  // Candidate store port
+  always_comb begin
+    out_cand = read_cand;
+    out_cand.frac = range_frac;
+    out_cand.range = range_value;
+    out_cand.range_clamp = range_clamp;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand.cand_valid <= 1'b0;
+      cand.done_valid <= 1'b0;
+    end else begin
+      cand.cand_valid <= range_valid && !range_tag.done;
+      cand.done_valid <= range_valid && range_tag.done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cand.cand_pixel <= ctx_pixel[range_tag.ctx];
+    cand.cand_rank <= range_tag.rank;
+    cand.cand <= out_cand;
+    cand.done_pixel <= ctx_pixel[range_tag.ctx];
+    cand.done_info <= ctx_info[range_tag.ctx];
+  end
+
+endmodule
