@@ -1,0 +1,2 @@
+rtl/frame/kl_token_queue.sv
+rtl/frame/kl_frame_seq.sv

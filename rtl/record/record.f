@@ -1,0 +1,3 @@
+rtl/record/kl_out_fifo.sv
+rtl/record/kl_snapshot.sv
+rtl/record/kl_record.sv
