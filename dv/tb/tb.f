@@ -1,0 +1,4 @@
+-f rtl/kl_sim.f
+dv/tb/kl_tb_pkg.sv
+dv/tb/kl_hist_mon.sv
+dv/tb/kl_tb.sv
