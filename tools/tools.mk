@@ -7,8 +7,9 @@ SIM_FLAGS  ?= --timescale 1ns/1ps
 sim_run     = $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4) > $(5) 2>&1
 
 ELAB       ?= gatesyn lint
-ELAB_FLAGS ?= --rules chip --no-latches --check-all --blackbox fakeregfile_128x64 \
-              --blackbox fakeram7_2048x39
+MACRO_MODELS := rtl/mem/sim/fakeregfile_128x64.sv rtl/mem/sim/fakeram7_2048x39.sv
+ELAB_FLAGS ?= --rules chip --no-latches --check-all $(addprefix --ours ,$(MACRO_MODELS)) \
+              --blackbox fakeregfile_128x64 --blackbox fakeram7_2048x39
 # $(call elab_run,FILELIST,TOP,LOG)
 elab_run    = $(ELAB) --top $(2) $(ELAB_FLAGS) -f $(1) > $(3) 2>&1
 
