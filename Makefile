@@ -31,16 +31,21 @@ elab-%:
 	$(call elab_run,rtl/kl_$*.f,kl_top,$(BUILD)/elab/$*.log) || (cat $(BUILD)/elab/$*.log; exit 1)
 	@echo "elab $*: clean"
 
-# Unit testbenches: name, top module, file list, optional vector generator
-UNITS := hist coates echo weather ingest
+# Unit testbenches: each has a top module and may have a vector generator
+UNITS          := hist coates echo weather ingest
+UNIT_TOP_echo  := tb_kl_pass2
+UNIT_GEN_echo  := gen_cases.py
+unit_top        = $(or $(UNIT_TOP_$(1)),tb_kl_$(1))
+unit_gen        = $(or $(UNIT_GEN_$(1)),gen.py)
 unit: $(addprefix unit-,$(UNITS))
 
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/unit/$*; fi
-	$(call sim_run,dv/unit/$*/files.f,tb_kl_$*,1,+outdir=$(BUILD)/unit/$*,$(BUILD)/unit/$*/sim.log) \
-	  || (tail -40 $(BUILD)/unit/$*/sim.log; exit 1)
-	@grep -E "PASS|FAIL" $(BUILD)/unit/$*/sim.log | tail -3
+	@if [ -f dv/unit/$*/$(call unit_gen,$*) ]; then \
+	  $(PYTHON) dv/unit/$*/$(call unit_gen,$*) $(BUILD)/unit/$*; fi
+	$(call sim_run,dv/unit/$*/files.f,$(call unit_top,$*),1,+outdir=$(BUILD)/unit/$*,$(BUILD)/unit/$*/sim.log) \
+	  || { tail -40 $(BUILD)/unit/$*/sim.log; exit 1; }
+	@grep -E "passed|PASS" $(BUILD)/unit/$*/sim.log | tail -2
 
 # Top-level tests: simulate, then check against the reference model
 TOP_TESTS := smoke frames burst skip
@@ -55,6 +60,7 @@ top-%:
 	  || { tail -40 $$dir/sim.log; exit 1; }
 	$(PYTHON) dv/model/kl_check.py --scene $(BUILD)/top/$*/scene.txt \
 	  --records $(BUILD)/top/$*/records.txt --hist $(BUILD)/top/$*/hist.txt \
+	  --snap $(BUILD)/top/$*/snap.txt --rms-limit 0.1 --latency-limit 34000 \
 	  --report $(BUILD)/top/$*/check.txt
 
 model-selftest:

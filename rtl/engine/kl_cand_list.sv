@@ -7,30 +7,30 @@
 module kl_cand_list
   import kl_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    clear,
-    input  logic                    in_valid,
-    input  kl_cand_t                in_cand,
-    input  logic     [     Y_W-1:0] in_num,
-    input  logic                    in_num_negative,
-    input  logic     [     Y_W+1:0] in_den,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      clear,
+    input  logic                      in_valid,
+    input  kl_cand_t                  in_cand,
+    input  logic     [       Y_W-1:0] in_num,
+    input  logic                      in_num_negative,
+    input  logic     [       Y_W+1:0] in_den,
     input  logic     [CAND_IDX_W-1:0] issue_index,
-    output logic     [   BIN_W-1:0] issue_bin,
-    output logic     [     Y_W-1:0] issue_num,
-    output logic                    issue_num_negative,
-    output logic     [     Y_W+1:0] issue_den,
+    output logic     [     BIN_W-1:0] issue_bin,
+    output logic     [       Y_W-1:0] issue_num,
+    output logic                      issue_num_negative,
+    output logic     [       Y_W+1:0] issue_den,
     input  logic     [CAND_IDX_W-1:0] read_index,
-    output kl_cand_t                read_cand,
-    output logic     [CAND_IDX_W:0] count
+    output kl_cand_t                  read_cand,
+    output logic     [  CAND_IDX_W:0] count
 );
   localparam int KEY_W = 1 + 2 + Y_W;
 
   typedef struct packed {
-    kl_cand_t         cand;
-    logic [Y_W-1:0]   num;
-    logic             num_negative;
-    logic [Y_W+1:0]   den;
+    kl_cand_t       cand;
+    logic [Y_W-1:0] num;
+    logic           num_negative;
+    logic [Y_W+1:0] den;
   } entry_t;
 
   function automatic logic [1:0] class_rank(input kl_class_e cls);
@@ -42,7 +42,7 @@ module kl_cand_list
   endfunction
 
   function automatic logic [KEY_W-1:0] key_of(input logic protect, input kl_class_e cls,
-                                                input logic [Y_W-1:0] peak);
+                                              input logic [Y_W-1:0] peak);
     return {protect, class_rank(cls), peak};
   endfunction
 
@@ -53,13 +53,13 @@ module kl_cand_list
   logic [KEY_W-1:0] in_key;
 
   assign incoming = '{cand: in_cand, num: in_num, num_negative: in_num_negative, den: in_den};
-  assign in_key = key_of(in_cand.protect, in_cand.cls, in_cand.peak);
+  assign in_key   = key_of(in_cand.protect, in_cand.cls, in_cand.peak);
 
   // Entries that stay ahead of the new candidate
   always_comb begin
     for (int slot = 0; slot < CANDS; slot++) begin
-      stays[slot] = valid[slot]
-          && key_of(entry[slot].cand.protect, entry[slot].cand.cls, entry[slot].cand.peak) >= in_key;
+      stays[slot] = valid[slot] &&
+          key_of(entry[slot].cand.protect, entry[slot].cand.cls, entry[slot].cand.peak) >= in_key;
     end
   end
 

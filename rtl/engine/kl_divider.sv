@@ -75,10 +75,10 @@ module kl_divider #(
       tag[stage] <= stage_tag;
       if (!trial[TRIAL_W-1]) begin
         remainder[stage] <= trial[DIVIDEND_W-1:0];
-        quotient[stage] <= stage_quotient | (QUOTIENT_W'(1) << BIT);
+        quotient[stage]  <= stage_quotient | (QUOTIENT_W'(1) << BIT);
       end else begin
         remainder[stage] <= stage_remainder;
-        quotient[stage] <= stage_quotient;
+        quotient[stage]  <= stage_quotient;
       end
     end
   end

@@ -1,37 +1,37 @@
 // Echo detector of pass 2
 //
 // Filtered levels stream through a delay line, one per cycle, and a bin is judged when it sits at
-// the centre of its +-32 window. Each later pipeline stage reads the same line a fixed number of
-// places further on, so a maximum carries only its own results down the pipeline and a new one can
-// start every cycle. The stages find the nearest higher level on each side, take the side minima in
-// min trees, test the prominence over the higher minimum, and measure width, rise and area at half
+// the centre of its +-32 window. Each later stage reads the same line a fixed number of places
+// further on, so a maximum carries only its own results down the pipeline and a new one can start
+// every cycle. The stages find the nearest higher level on each side, take the side minima in min
+// trees, test the prominence over the higher minimum, and measure width, rise and area at half
 // prominence, the area from two taps of a line of running sums. A maximum leaves with its class,
-// protection and the numerator and denominator of its sub-bin offset.
+// protection and the terms of its sub-bin offset.
 module kl_echo_detect
   import kl_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic [       MEAS_W-1:0]             hard_width,
-    input  logic [       MEAS_W-1:0]             soft_width,
-    input  logic [              7:0]             hard_ratio,
-    input  logic [              7:0]             soft_ratio,
-    input  logic [        BIN_W-1:0]             near_bin,
-    input  logic [              1:0][   Y_W-1:0] threshold,
-    input  logic [              1:0][FLOOR_W-1:0] floor_level,
-    input  logic [              1:0][SQRT_W+7:0] prom_level,
-    input  logic [              1:0][SQRT_W+7:0] keep_level,
-    input  logic                                 in_valid,
-    input  logic                                 in_last,
-    input  logic                                 in_ctx,
-    input  logic [          Y_W-1:0]             in_level,
-    output logic                                 cand_valid,
-    output kl_cand_t                             cand,
-    output logic [          Y_W-1:0]             cand_num,
-    output logic                                 cand_num_negative,
-    output logic [          Y_W+1:0]             cand_den,
-    output logic                                 end_valid,
-    output logic                                 end_ctx
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic     [MEAS_W-1:0]              hard_width,
+    input  logic     [MEAS_W-1:0]              soft_width,
+    input  logic     [       7:0]              hard_ratio,
+    input  logic     [       7:0]              soft_ratio,
+    input  logic     [ BIN_W-1:0]              near_bin,
+    input  logic     [       1:0][    Y_W-1:0] threshold,
+    input  logic     [       1:0][FLOOR_W-1:0] floor_level,
+    input  logic     [       1:0][ SQRT_W+7:0] prom_level,
+    input  logic     [       1:0][ SQRT_W+7:0] keep_level,
+    input  logic                               in_valid,
+    input  logic                               in_last,
+    input  logic                               in_ctx,
+    input  logic     [   Y_W-1:0]              in_level,
+    output logic                               cand_valid,
+    output kl_cand_t                           cand,
+    output logic     [   Y_W-1:0]              cand_num,
+    output logic                               cand_num_negative,
+    output logic     [   Y_W+1:0]              cand_den,
+    output logic                               end_valid,
+    output logic                               end_ctx
 );
   localparam int HALF = WINDOW_HALF;
   localparam int LEVEL_W = Y_W;
@@ -129,6 +129,8 @@ module kl_echo_detect
   logic [EXTENT_W-1:0] span;
   logic [TAP_W-1:0] right_tap;
   logic [TAP_W-1:0] left_tap;
+  logic [AREA_W-1:0] right_sum;
+  logic [AREA_W-1:0] left_sum;
   logic [AREA_W-1:0] area_sum;
   logic [AREA_W-1:0] base_area;
   logic [AREA_W-1:0] area;
@@ -196,8 +198,7 @@ module kl_echo_detect
       inside_right[distance-1] = open_right;
     end
     for (int distance = 1; distance <= HALF; distance++) begin
-      masked_left[distance-1] = inside_left[distance-1] ?
-          level_line[HALF+distance+STAGE_MIN] : '1;
+      masked_left[distance-1] = inside_left[distance-1] ? level_line[HALF+distance+STAGE_MIN] : '1;
       masked_right[distance-1] = inside_right[distance-1] ?
           level_line[HALF-distance+STAGE_MIN] : '1;
     end
@@ -210,8 +211,11 @@ module kl_echo_detect
     end
     numerator <= $signed({1'b0, peak_right}) - $signed({1'b0, peak_left});
     den_half <= {carry[STAGE_PEAK].peak, 1'b0} - (Y_W + 1)'(peak_left) - (Y_W + 1)'(peak_right);
-    floor_gap <= $signed({1'b0, carry[STAGE_PEAK].peak})
-        - $signed((Y_W + 1)'(floor_level[carry[STAGE_PEAK].ctx]));
+    floor_gap <= $signed(
+        {1'b0, carry[STAGE_PEAK].peak}
+    ) - $signed(
+        (Y_W + 1)'(floor_level[carry[STAGE_PEAK].ctx])
+    );
   end
 
   // Stages 2 to 5: min trees
@@ -270,8 +274,21 @@ module kl_echo_detect
   end
 
   // Stage 10: area taps and baseline area
+  always_comb begin
+    right_sum = '0;
+    left_sum  = '0;
+    for (int pos = 0; pos < SUM_LINE; pos++) begin
+      if (right_tap == TAP_W'(pos)) begin
+        right_sum = sum_line[pos];
+      end
+      if (left_tap == TAP_W'(pos)) begin
+        left_sum = sum_line[pos];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    area_sum  <= sum_line[right_tap] - sum_line[left_tap];
+    area_sum  <= right_sum - left_sum;
     base_area <= carry[STAGE_WIDTH].span * carry[STAGE_WIDTH].base;
   end
 
@@ -281,7 +298,7 @@ module kl_echo_detect
   end
 
   // Carried fields, each overwritten at the stage that computes it
-  assign num_negative = numerator[Y_W];
+  assign num_negative  = numerator[Y_W];
   assign num_magnitude = num_negative ? Y_W'(-numerator) : Y_W'(numerator);
 
   always_ff @(posedge clk) begin

@@ -9,16 +9,16 @@ module kl_echo_filter
 #(
     parameter int TAG_W = 1
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic [      3:0][ 7:0] taps,
-    input  logic [      3:0]       shift,
-    input  logic                   in_valid,
-    input  logic [TAG_W-1:0]       in_tag,
-    input  logic [  C_W-1:0]       in_count,
-    output logic                   out_valid,
-    output logic [TAG_W-1:0]       out_tag,
-    output logic [  Y_W-1:0]       out_level
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic [      3:0][7:0] taps,
+    input  logic [      3:0]      shift,
+    input  logic                  in_valid,
+    input  logic [TAG_W-1:0]      in_tag,
+    input  logic [  C_W-1:0]      in_count,
+    output logic                  out_valid,
+    output logic [TAG_W-1:0]      out_tag,
+    output logic [  Y_W-1:0]      out_level
 );
   localparam int TAPS = 4;
   localparam int PRODUCT_W = C_W + 8;

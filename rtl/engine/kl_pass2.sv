@@ -1,12 +1,12 @@
 // Pass 2 of a pixel engine: matched filter and echo finder
 //
 // A pixel handed over by pass 1 is read from its working buffer one bin per cycle, filtered and
-// streamed through the echo detector, whose maxima go into the ranked list as they are found. The
-// buffer is released as soon as its last bin has been read. When the pixel's last bin has left
-// the detector, each kept candidate goes through the divider and the range stage in list order and
-// is sent to the candidate store, followed by the pixel summary. Pixels are separated by 32 empty
-// slots, which are the zero levels that both neighbouring windows see outside bins 0 to 2,047, so
-// the next pixel can be read while the previous one is still in the detector or being sent.
+// streamed through the echo detector, whose maxima go into the ranked list as they are found, and
+// the buffer is released once its last bin has been read. When that bin has left the detector, the
+// kept candidates go through the divider and the range stage in list order to the candidate store,
+// followed by the pixel summary. We leave 32 empty slots between pixels, which are the zero levels
+// that both neighbouring windows see outside bins 0 to 2,047, so the next pixel is read while the
+// previous one is still in the detector or being sent.
 module kl_pass2
   import kl_pkg::*;
 (
@@ -23,6 +23,8 @@ module kl_pass2
   localparam int SUBBIN_W = 8;
   localparam int DIVIDEND_W = Y_W + SUBBIN_W;
   localparam int DEN_W = Y_W + 2;
+  localparam int RANGE_STAGES = 4;
+  localparam int SEND_CYCLES = CANDS + 1 + FRAC_W + RANGE_STAGES;
 
   typedef struct packed {
     logic last;
@@ -109,7 +111,8 @@ module kl_pass2
   send_tag_t range_tag;
   kl_cand_t out_cand;
 
-  // Start-up flush of the detector lines, which are not reset
+  // Start-up flush: the detector's delay lines are not reset, so no pixel is taken before zeros
+  // have filled them
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_count <= '0;
@@ -178,7 +181,7 @@ module kl_pass2
     end else if (reading) begin
       read_addr <= read_addr + 1'b1;
       if (read_last) begin
-        reading <= 1'b0;
+        reading   <= 1'b0;
         gap_count <= GAP_W'(GAP - 1);
       end
     end else if (gap_count != '0) begin
@@ -193,7 +196,7 @@ module kl_pass2
   // The last read's data arrives in the release cycle, after which pass 1 may write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pass.release_valid <= 1'b0;
+      pass.release_valid  <= 1'b0;
       pass.release_buffer <= 1'b0;
     end else begin
       pass.release_valid <= reading && read_last;
@@ -264,7 +267,13 @@ module kl_pass2
       .end_ctx          (end_ctx)
   );
 
-  // Candidate list, held from the pixel's end until its summary has been sent
+  // Candidate list. The output stage reads it until the summary leaves, and the next pixel's first
+  // maximum reaches it no earlier than GAP + 1 cycles after the end marker, so sending must be
+  // shorter than that.
+  if (SEND_CYCLES > GAP) begin : g_send_too_long
+    $error("sending a list takes %0d cycles, more than the gap of %0d", SEND_CYCLES, GAP);
+  end
+
   assign list_clear = range_valid && range_tag.done;
 
   kl_cand_list u_list (

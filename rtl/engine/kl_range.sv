@@ -8,21 +8,21 @@ module kl_range
 #(
     parameter int TAG_W = 1
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic signed [            15:0] range_offset,
-    input  logic        [            15:0] range_scale,
-    input  logic                           in_valid,
-    input  logic        [       BIN_W-1:0] in_bin,
-    input  logic        [      FRAC_W-1:0] in_quotient,
-    input  logic                           in_overflow,
-    input  logic                           in_negative,
-    input  logic        [       TAG_W-1:0] in_tag,
-    output logic                           out_valid,
-    output logic signed [      FRAC_W-1:0] out_frac,
-    output logic        [     RANGE_W-1:0] out_range,
-    output logic                           out_clamp,
-    output logic        [       TAG_W-1:0] out_tag
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic signed [       15:0] range_offset,
+    input  logic        [       15:0] range_scale,
+    input  logic                      in_valid,
+    input  logic        [  BIN_W-1:0] in_bin,
+    input  logic        [ FRAC_W-1:0] in_quotient,
+    input  logic                      in_overflow,
+    input  logic                      in_negative,
+    input  logic        [  TAG_W-1:0] in_tag,
+    output logic                      out_valid,
+    output logic signed [ FRAC_W-1:0] out_frac,
+    output logic        [RANGE_W-1:0] out_range,
+    output logic                      out_clamp,
+    output logic        [  TAG_W-1:0] out_tag
 );
   localparam int STAGES = 4;
   localparam int SUBBIN_W = 8;
@@ -52,8 +52,9 @@ module kl_range
 
   // Stage 1: position in 1/256 bin
   always_ff @(posedge clk) begin
-    pos <= POS_W'($signed({1'b0, bin, {SUBBIN_W{1'b0}}})) + POS_W'(frac[1])
-        - (POS_W'(range_offset) <<< 4);
+    pos <= POS_W'($signed(
+        {1'b0, bin, {SUBBIN_W{1'b0}}}
+    )) + POS_W'(frac[1]) - (POS_W'(range_offset) <<< 4);
     frac[2] <= frac[1];
   end
 

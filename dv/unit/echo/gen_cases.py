@@ -1,0 +1,580 @@
+#!/usr/bin/env python3
+"""Cases for the echo finder testbench, with the expected candidate lists from the pass 2 formulas of
+the interface specification.
+
+Writes OUTDIR/cases.txt, all numbers in decimal:
+
+  groups
+  per group: name TAP0 TAP1 TAP2 TAP3 SHIFT PROM_K KEEP_K HARD_WIDTH SOFT_WIDTH HARD_RATIO
+             SOFT_RATIO NEAR_BIN RANGE_SCALE RANGE_OFFSET pixels
+  per pixel: name pixel F Q T ambient pileup hold, then 2,048 values of c, then the number of
+             candidates and one line per candidate: bin frac range clamp peak intensity width rise
+             class protected
+
+hold is the number of cycles the testbench waits before it offers the pixel.
+"""
+
+import argparse
+import math
+import random
+from pathlib import Path
+
+BINS = 2048
+HALF = 32
+C_MAX = (1 << 20) - 1
+Y_MAX = (1 << 24) - 1
+RANGE_MAX = (1 << 20) - 1
+CANDS = 8
+
+CLASS_HARD = 1
+CLASS_UNCERTAIN = 2
+CLASS_SOFT = 3
+CLASS_RANK = {CLASS_HARD: 2, CLASS_UNCERTAIN: 1, CLASS_SOFT: 0}
+
+DEFAULT = {
+    "taps": [1, 3, 3, 1],
+    "shift": 3,
+    "thr_k": 0x40,
+    "prom_k": 0x30,
+    "keep_k": 0x50,
+    "min_height": 0x30,
+    "noise_min": 0x10,
+    "hard_width": 6,
+    "soft_width": 12,
+    "hard_ratio": 0x50,
+    "soft_ratio": 0xA0,
+    "near_bin": 333,
+    "range_scale": 38373,
+    "range_offset": -8,
+}
+
+
+# Pass 1 noise term and threshold, to give each case a consistent F, Q and T
+def noise_threshold(params, floor):
+    q = math.isqrt(16 * max(floor, params["noise_min"]))
+    t = floor + max((params["thr_k"] * q) >> 4, params["min_height"])
+    return q, t
+
+
+def filter_levels(c, params):
+    taps = params["taps"]
+    shift = params["shift"]
+
+    def count(j):
+        return c[j] if 0 <= j < BINS else 0
+
+    y = []
+    for i in range(BINS):
+        acc = taps[0] * count(i - 1) + taps[1] * count(i) + taps[2] * count(i + 1)
+        acc += taps[3] * count(i + 2)
+        y.append(min(acc >> shift, Y_MAX))
+    return y
+
+
+def find_candidates(c, params, floor, q, t):
+    y = filter_levels(c, params)
+
+    def level(j):
+        return y[j] if 0 <= j < BINS else 0
+
+    found = []
+    for i in range(BINS):
+        peak = y[i]
+        if not (level(i - 1) < peak and peak >= level(i + 1) and peak >= t):
+            continue
+
+        # Nearest higher value on each side, then the side minima
+        left = next((j for j in range(i - 1, i - HALF - 1, -1) if level(j) > peak), i - HALF - 1)
+        right = next((j for j in range(i + 1, i + HALF + 1) if level(j) > peak), i + HALF + 1)
+        min_left = min(level(j) for j in range(left + 1, i))
+        min_right = min(level(j) for j in range(i + 1, right))
+        base = max(min_left, min_right)
+        prom = peak - base
+        if 16 * prom < params["prom_k"] * q:
+            continue
+
+        # Measurements at half prominence
+        half = (peak + base) >> 1
+        lw = next((i - j for j in range(i - 1, i - HALF - 1, -1) if level(j) <= half), HALF + 1)
+        rw = next((j - i for j in range(i + 1, i + HALF + 1) if level(j) <= half), HALF + 1)
+        span = lw + rw - 1
+        width = min(span, 63)
+        rise = lw
+        area = sum(level(j) for j in range(i - lw + 1, i + rw)) - span * base
+        assert 0 <= area < (1 << 32)
+        intensity = min(prom, 65535)
+
+        hard = (
+            width <= params["hard_width"]
+            and 16 * area <= prom * params["hard_ratio"]
+            and i > params["near_bin"]
+        )
+        soft = (
+            width >= params["soft_width"]
+            or 16 * area >= prom * params["soft_ratio"]
+            or i <= params["near_bin"]
+        )
+        cls = CLASS_HARD if hard else CLASS_SOFT if soft else CLASS_UNCERTAIN
+        protect = int(
+            width <= params["hard_width"] and peak > floor and 16 * (peak - floor) > params["keep_k"] * q
+        )
+        found.append(
+            {
+                "bin": i,
+                "peak": peak,
+                "intensity": intensity,
+                "width": width,
+                "rise": rise,
+                "cls": cls,
+                "protect": protect,
+                "num": level(i + 1) - level(i - 1),
+                "den": 2 * (2 * peak - level(i - 1) - level(i + 1)),
+            }
+        )
+
+    # List order: key highest first, then the lower bin
+    found.sort(key=lambda e: (-e["protect"], -CLASS_RANK[e["cls"]], -e["peak"], e["bin"]))
+    kept = found[:CANDS]
+
+    for entry in kept:
+        num, den = entry["num"], entry["den"]
+        assert den >= 2
+        offset = abs(num) * 256 // den
+        if num < 0:
+            offset = -offset
+        offset = max(-128, min(128, offset))
+        pos = entry["bin"] * 256 + offset - 16 * params["range_offset"]
+        r = (pos * params["range_scale"]) >> 15
+        clamp = int(r < 0 or r > RANGE_MAX)
+        entry["frac"] = offset
+        entry["range"] = max(0, min(RANGE_MAX, r))
+        entry["clamp"] = clamp
+    return kept, len(found)
+
+
+# Shapes, in count units before the UQ16.4 scaling
+def pulse(c, centre, height, sigma=1.0, reach=6):
+    for j in range(int(centre) - reach, int(centre) + reach + 1):
+        if 0 <= j < BINS:
+            c[j] += height * math.exp(-0.5 * ((j - centre) / sigma) ** 2)
+
+
+def to_counts(values):
+    return [max(0, min(C_MAX, int(round(v * 16)))) for v in values]
+
+
+def noisy(rng, level, n=BINS):
+    # Poisson-like spread around the ambient level
+    return [max(0.0, rng.gauss(level, math.sqrt(level) if level > 0 else 0.0)) for _ in range(n)]
+
+
+class Writer:
+    def __init__(self):
+        self.groups = []
+        self.stats = {"pixels": 0, "cands": 0, "found": 0, "over8": 0, "clamp": 0, "classes": {}}
+
+    def group(self, name, **changes):
+        params = dict(DEFAULT)
+        params.update(changes)
+        entry = {"name": name, "params": params, "pixels": []}
+        self.groups.append(entry)
+        return entry
+
+    def pixel(self, group, name, c, floor, pixel=0, ambient=None, pileup=0, hold=0, q=None, t=None):
+        params = group["params"]
+        q_auto, t_auto = noise_threshold(params, floor)
+        q = q_auto if q is None else q
+        t = t_auto if t is None else t
+        assert len(c) == BINS and all(0 <= v <= C_MAX for v in c)
+        assert q < (1 << 13) and t < (1 << 24) and floor < (1 << 20)
+        kept, found = find_candidates(c, params, floor, q, t)
+        ambient = min(floor, 4095) if ambient is None else ambient
+        group["pixels"].append(
+            {
+                "name": name,
+                "pixel": pixel,
+                "floor": floor,
+                "q": q,
+                "t": t,
+                "ambient": ambient,
+                "pileup": pileup,
+                "hold": hold,
+                "c": c,
+                "kept": kept,
+            }
+        )
+        self.stats["pixels"] += 1
+        self.stats["cands"] += len(kept)
+        self.stats["found"] += found
+        self.stats["over8"] += int(found > CANDS)
+        self.stats["clamp"] += sum(e["clamp"] for e in kept)
+        for e in kept:
+            self.stats["classes"][e["cls"]] = self.stats["classes"].get(e["cls"], 0) + 1
+        return kept
+
+    def write(self, path):
+        lines = [str(len(self.groups))]
+        for g in self.groups:
+            p = g["params"]
+            fields = [g["name"]] + p["taps"]
+            fields += [p[k] for k in ("shift", "prom_k", "keep_k", "hard_width", "soft_width")]
+            fields += [p[k] for k in ("hard_ratio", "soft_ratio", "near_bin", "range_scale")]
+            fields += [p["range_offset"], len(g["pixels"])]
+            lines.append(" ".join(str(f) for f in fields))
+            for px in g["pixels"]:
+                head = [px["name"], px["pixel"], px["floor"], px["q"], px["t"], px["ambient"]]
+                head += [px["pileup"], px["hold"]]
+                lines.append(" ".join(str(f) for f in head))
+                for row in range(0, BINS, 32):
+                    lines.append(" ".join(str(v) for v in px["c"][row : row + 32]))
+                lines.append(str(len(px["kept"])))
+                for e in px["kept"]:
+                    fields = [e["bin"], e["frac"], e["range"], e["clamp"], e["peak"], e["intensity"]]
+                    fields += [e["width"], e["rise"], e["cls"], e["protect"]]
+                    lines.append(" ".join(str(f) for f in fields))
+        Path(path).write_text("\n".join(lines) + "\n")
+
+
+def flat(level):
+    return [level] * BINS
+
+
+def directed(w, rng):
+    g = w.group("directed")
+    amb = 2.0
+    floor = int(amb * 16)
+
+    # Isolated pulse
+    c = flat(amb)
+    pulse(c, 700.3, 30.0)
+    kept = w.pixel(g, "isolated_pulse", to_counts(c), floor, pixel=0)
+    assert len(kept) == 1 and kept[0]["cls"] == CLASS_HARD and kept[0]["protect"]
+
+    # Flat top: the maximum is the first bin of the plateau
+    c = flat(amb)
+    for j in range(1000, 1005):
+        c[j] += 25.0
+    c[999] += 10.0
+    c[1005] += 10.0
+    kept = w.pixel(g, "flat_top", to_counts(c), floor, pixel=2)
+    assert len(kept) >= 1
+
+    # Two targets a few bins apart
+    c = flat(amb)
+    pulse(c, 900.0, 28.0)
+    pulse(c, 905.0, 20.0)
+    kept = w.pixel(g, "two_targets", to_counts(c), floor, pixel=4)
+    assert len(kept) == 2
+
+    # Target on a fog tail, measured against the local baseline
+    c = flat(amb)
+    for j in range(400, BINS):
+        c[j] += 16.0 * math.exp(-(j - 400) / 80.0)
+    for j in range(380, 400):
+        c[j] += 16.0 * (j - 380) / 20.0
+    pulse(c, 430.0, 12.0)
+    kept = w.pixel(g, "fog_tail_target", to_counts(c), floor, pixel=6)
+    assert any(e["bin"] in range(428, 433) and e["cls"] == CLASS_HARD for e in kept), kept
+
+    # Noise ripple on a broad return, with a hard target behind it
+    c = flat(amb)
+    for j in range(500, 600):
+        c[j] += 14.0 + 3.0 * math.sin(j * 1.3) + 2.0 * math.sin(j * 2.9)
+    pulse(c, 640.0, 13.0)
+    kept = w.pixel(g, "ripple_broad_return", to_counts(c), floor, pixel=8)
+    assert kept and kept[0]["bin"] in range(638, 643) and kept[0]["protect"], kept
+
+    # The first bin, and with the default taps the last maximum can only be 2,046
+    c = flat(amb)
+    c[0] += 40.0
+    c[1] += 10.0
+    c[2046] += 10.0
+    c[2047] += 40.0
+    kept = w.pixel(g, "edge_bins", to_counts(c), floor, pixel=10)
+    bins = {e["bin"] for e in kept}
+    assert 0 in bins and 2046 in bins, kept
+
+    # The last bin, with a tap set that puts the maximum there
+    edge = w.group("edge_taps", taps=[1, 4, 2, 0])
+    c = flat(amb)
+    c[0] += 40.0
+    c[2047] += 40.0
+    c[2046] += 5.0
+    kept = w.pixel(edge, "last_bin", to_counts(c), floor, pixel=10)
+    bins = {e["bin"] for e in kept}
+    assert 0 in bins and 2047 in bins, kept
+    c = flat(0.0)
+    c[2047] = 1.0
+    c[2040] = 3.0
+    kept = w.pixel(edge, "last_bin_dark", to_counts(c), 0, pixel=11, q=0, t=1)
+    assert 2047 in {e["bin"] for e in kept}, kept
+
+    # More than eight candidates, of mixed classes and protection
+    mixed = w.group("mixed_classes", keep_k=0xF0)
+    for name, count, pixel in (("many_candidates", 16, 12), ("nine_candidates", 9, 13)):
+        c = flat(amb)
+        for k in range(count):
+            centre = 360 + 105 * k + 0.37 * k
+            sigma = [0.8, 3.2, 6.0][k % 3]
+            pulse(c, centre, 12.0 + 2.5 * k, sigma=sigma, reach=20)
+        kept = w.pixel(mixed, name, to_counts(c), floor, pixel=pixel)
+        assert len({(e["cls"], e["protect"]) for e in kept}) >= 3, kept
+
+    # Ties on the key: equal peaks keep bin order
+    c = flat(amb)
+    for k in range(11):
+        pulse(c, 400 + 120 * k, 20.0)
+    kept = w.pixel(g, "equal_peaks", to_counts(c), floor, pixel=14)
+    assert len(kept) == CANDS
+
+    # Dark scene, no candidate
+    w.pixel(g, "empty", [0] * BINS, 0, pixel=1)
+
+    # Saturated counts
+    c = [C_MAX if 1200 <= j < 1203 else 0 for j in range(BINS)]
+    w.pixel(g, "saturated_counts", c, 0, pixel=3)
+
+
+def range_limits(w):
+    floor = 32
+    base = flat(2.0)
+
+    def shape(bins):
+        c = list(base)
+        for b in bins:
+            pulse(c, b, 30.0)
+        c[0] += 40.0
+        c[2047] += 40.0
+        return to_counts(c)
+
+    bins = [5.3, 40.0, 1000.0, 2040.6]
+    g = w.group("range_offset_max", range_offset=32767, range_scale=65535)
+    kept = w.pixel(g, "offset_max", shape(bins), floor, pixel=5)
+    assert all(e["clamp"] and e["range"] == 0 for e in kept)
+    g = w.group("range_offset_min", range_offset=-32768, range_scale=65535)
+    kept = w.pixel(g, "offset_min", shape(bins), floor, pixel=7)
+    assert any(e["clamp"] and e["range"] == RANGE_MAX for e in kept)
+    g = w.group("range_scale_zero", range_offset=-32768, range_scale=0)
+    w.pixel(g, "scale_zero", shape(bins), floor, pixel=9)
+    g = w.group("range_scale_max", range_offset=0, range_scale=65535)
+    w.pixel(g, "scale_max", shape(bins), floor, pixel=11)
+    g = w.group("range_near_zero", range_offset=5, range_scale=38373)
+    w.pixel(g, "offset_small", shape([0.4, 5.0, 300.0]), floor, pixel=13)
+
+
+def extremes(w, rng):
+    floor = 48
+    g = w.group("wide_taps", taps=[255, 255, 255, 255], shift=0)
+    c = flat(3.0)
+    pulse(c, 800.0, 20000.0, sigma=2.0)
+    pulse(c, 1500.0, 50.0)
+    w.pixel(g, "taps_saturate", to_counts(c), floor, pixel=15)
+    g = w.group("tap_shape", taps=[0, 8, 1, 200], shift=9, prom_k=0, keep_k=0, hard_width=63,
+                soft_width=63, hard_ratio=255, soft_ratio=0, near_bin=0)
+    c = noisy(rng, 4.0)
+    pulse(c, 1234.0, 40.0, sigma=2.0)
+    w.pixel(g, "odd_taps", to_counts(c), floor, pixel=0)
+    g = w.group("all_soft", taps=[1, 3, 3, 1], shift=3, near_bin=2047, prom_k=255, keep_k=255)
+    c = noisy(rng, 3.0)
+    for k in range(10):
+        pulse(c, 150 + 180 * k, 40.0 + 4 * k)
+    w.pixel(g, "near_all", to_counts(c), floor, pixel=1)
+    g = w.group("zero_threshold", min_height=0, thr_k=0, prom_k=0, noise_min=0)
+    c = noisy(rng, 0.5)
+    w.pixel(g, "ripples_everywhere", to_counts(c), 0, pixel=2, q=0, t=0)
+
+
+def boundaries(w):
+    """Shapes written directly as levels, with taps that pass c through unchanged."""
+    ident = {"taps": [0, 1, 0, 0], "shift": 0}
+
+    def levels(spots):
+        c = [0] * BINS
+        for start, values in spots:
+            for k, v in enumerate(values):
+                c[start + k] = v
+        return c
+
+    g = w.group("window_edges", **ident)
+    # Half-level crossing at distance 32 on the left, then on the right
+    spots = [(968, [100] + [900] * 31 + [1000, 0])]
+    spots.append((1100, [0, 1000] + [900] * 31 + [100]))
+    # Farthest side minimum at distance 32, with a lower level just outside the window
+    spots.append((1300, [10, 100] + [600] * 31 + [1000, 50]))
+    spots.append((1400, [50, 1000] + [600] * 31 + [100, 10]))
+    # Higher level at distance 31 with a low level behind it, and an equal level that is not higher
+    kept = w.pixel(g, "window_edges", levels(spots), 0, q=1, t=1)
+    got = {e["bin"]: e for e in kept}
+    assert got[1000]["rise"] == 32 and got[1101]["width"] == 32, got
+    assert {1333, 1401} <= set(got), got
+    spots = [(1500, [5, 2000] + [600] * 30 + [1000, 0])]
+    spots.append((1600, [0, 1000, 700, 1000, 700, 300, 0]))
+    # Plateau: the maximum is its first bin
+    spots.append((1700, [0, 500, 800, 800, 800, 400, 0]))
+    kept = w.pixel(g, "higher_and_equal", levels(spots), 0, q=1, t=1)
+    assert {1532, 1601, 1603, 1702} <= {e["bin"] for e in kept}, kept
+
+    # Threshold, prominence and keep limits met exactly and missed by one
+    g = w.group("equal_limits", prom_k=16, keep_k=16, **ident)
+    spots = [(300, [0, 1000, 0])]
+    w.pixel(g, "threshold_equal", levels(spots), 0, q=1, t=1000)
+    kept = w.pixel(g, "threshold_above", levels(spots), 0, q=1, t=1001)
+    assert not kept
+    spots = [(900, [0, 200, 1000, 400, 0])]
+    kept = w.pixel(g, "prom_equal", levels(spots), 0, q=1000, t=1)
+    assert len(kept) == 1, kept
+    kept = w.pixel(g, "prom_above", levels(spots), 0, q=1001, t=1)
+    assert not kept
+    kept = w.pixel(g, "keep_equal", levels(spots), 700, q=300, t=1)
+    assert kept and not kept[0]["protect"]
+    kept = w.pixel(g, "keep_above", levels(spots), 700, q=299, t=1)
+    assert kept and kept[0]["protect"]
+    g2 = w.group("floor_equal", prom_k=0, keep_k=0, **ident)
+    kept = w.pixel(g2, "floor_equal", levels(spots), 1000, q=0, t=1)
+    assert kept and not kept[0]["protect"]
+    kept = w.pixel(g2, "floor_below", levels(spots), 999, q=0, t=1)
+    assert kept and kept[0]["protect"]
+
+    # Class ratios and widths at their limits: one spike has P = area = 1000 and width 1
+    spike = levels([(1000, [0, 1000, 0]), (1200, [0, 500, 1000, 500, 0])])
+    for name, changes in (
+        ("hard_ratio_equal", {"hard_ratio": 16, "soft_ratio": 255}),
+        ("soft_ratio_equal", {"hard_ratio": 15, "soft_ratio": 16}),
+        ("ratio_between", {"hard_ratio": 15, "soft_ratio": 17}),
+        ("hard_width_equal", {"hard_width": 1, "soft_width": 3}),
+        ("soft_width_equal", {"hard_width": 0, "soft_width": 1}),
+        ("near_bin_equal", {"near_bin": 1001}),
+        ("near_bin_below", {"near_bin": 1000}),
+    ):
+        g = w.group(name, **ident, **changes)
+        w.pixel(g, name, spike, 0, q=1, t=1)
+
+    # Filter sums just above 2^24 saturate
+    g = w.group("sum_saturates", taps=[255, 255, 255, 255], shift=0)
+    c = [0] * BINS
+    for j in range(600, 604):
+        c[j] = 20000
+    for j in range(800, 830):
+        c[j] = 15000 + 500 * (j - 800)
+    w.pixel(g, "sum_saturates", c, 0, q=1, t=1)
+
+
+def exact_ranges(w):
+    """Offsets and scales that put a range exactly on 0, -1 and the top of the field."""
+    ident = {"taps": [0, 1, 0, 0], "shift": 0}
+    c = [0] * BINS
+    for start, values in ((40, [0, 1000, 210]), (700, [0, 1000, 0]), (2040, [300, 1000, 0])):
+        for k, v in enumerate(values):
+            c[start + k] = v
+
+    def first_candidates(params):
+        kept, _ = find_candidates(c, params, 0, 1, 1)
+        return kept
+
+    base = dict(DEFAULT)
+    base.update(ident)
+    probe = first_candidates(base)
+    targets = {
+        "range_top": RANGE_MAX,
+        "range_over_top": RANGE_MAX + 1,
+        "range_zero": 0,
+        "range_minus_one": -1,
+    }
+    for name, target in targets.items():
+        found = None
+        for entry in probe:
+            for offset in range(-(1 << 15), 1 << 15, 7):
+                pos = entry["bin"] * 256 + entry["frac"] - 16 * offset
+                if target > 0 and pos > 0:
+                    scale = -((-target * 32768) // pos)
+                elif target == 0 and pos > 0:
+                    scale = 32767 // pos
+                elif target < 0 and pos < 0:
+                    scale = 32768 // -pos
+                else:
+                    continue
+                if 0 < scale < (1 << 16) and (pos * scale) >> 15 == target:
+                    found = (offset, scale)
+                    break
+            if found:
+                break
+        assert found, name
+        g = w.group(name, range_offset=found[0], range_scale=found[1], **ident)
+        kept = w.pixel(g, name, c, 0, q=1, t=1)
+        r = [(e["bin"] * 256 + e["frac"] - 16 * found[0]) * found[1] >> 15 for e in kept]
+        assert target in r, (name, r)
+
+
+def random_group(w, rng, index, pixels):
+    params = {
+        "taps": [rng.choice([0, 1, 2, 3, 4, 8, 16, 255]) for _ in range(4)],
+        "shift": rng.randrange(16),
+        "prom_k": rng.randrange(256),
+        "keep_k": rng.randrange(256),
+        "hard_width": rng.randrange(64),
+        "soft_width": rng.randrange(64),
+        "hard_ratio": rng.randrange(256),
+        "soft_ratio": rng.randrange(256),
+        "near_bin": rng.randrange(BINS),
+        "range_scale": rng.randrange(1 << 16),
+        "range_offset": rng.randrange(-(1 << 15), 1 << 15),
+    }
+    if rng.random() < 0.5:
+        params.update({k: DEFAULT[k] for k in ("taps", "shift", "hard_width", "soft_width")})
+        params.update({"hard_ratio": DEFAULT["hard_ratio"], "soft_ratio": DEFAULT["soft_ratio"]})
+    if sum(params["taps"]) == 0:
+        params["taps"][1] = 1
+    g = w.group(f"random{index}", **params)
+    for k in range(pixels):
+        amb = rng.choice([0.0, 0.3, 1.0, 4.0, 20.0, 200.0])
+        c = noisy(rng, amb)
+        for _ in range(rng.randrange(12)):
+            pulse(c, rng.uniform(-2, BINS + 2), rng.uniform(2, 80) * max(1.0, math.sqrt(amb)),
+                  sigma=rng.choice([0.6, 1.0, 2.0, 6.0]), reach=25)
+        if rng.random() < 0.3:
+            start = rng.randrange(BINS - 200)
+            for j in range(start, start + rng.randrange(30, 200)):
+                c[j] += rng.uniform(5, 25) + 4 * math.sin(j * rng.uniform(0.5, 3))
+        counts = to_counts(c)
+        if rng.random() < 0.1:
+            counts = [min(C_MAX, v << rng.randrange(1, 8)) for v in counts]
+        floor = min((1 << 20) - 1, int(amb * 16))
+        own = rng.random() < 0.2
+        q = rng.randrange(1 << 13) if own else None
+        t = rng.randrange(1 << 12) if own else None
+        w.pixel(g, f"random{index}_{k}", counts, floor, pixel=rng.randrange(16),
+                ambient=rng.randrange(4096), pileup=rng.randrange(2),
+                hold=rng.choice([0, 0, 0, 1, 5, 40, 300]), q=q, t=t)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("outdir")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--random-groups", type=int, default=16)
+    parser.add_argument("--random-pixels", type=int, default=8)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    w = Writer()
+    directed(w, rng)
+    range_limits(w)
+    extremes(w, rng)
+    boundaries(w)
+    exact_ranges(w)
+    for index in range(args.random_groups):
+        random_group(w, rng, index, args.random_pixels)
+
+    out = Path(args.outdir)
+    out.mkdir(parents=True, exist_ok=True)
+    w.write(out / "cases.txt")
+    s = w.stats
+    print(
+        f"{len(w.groups)} groups, {s['pixels']} pixels, {s['found']} candidates found, "
+        f"{s['cands']} kept, {s['over8']} pixels over eight, {s['clamp']} clamped ranges, "
+        f"classes {dict(sorted(s['classes'].items()))}"
+    )
+
+
+if __name__ == "__main__":
+    main()

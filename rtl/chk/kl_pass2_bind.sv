@@ -1,0 +1,28 @@
+// Pass 2 checker binding
+bind kl_pass2 kl_pass2_chk u_kl_pass2_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pass_valid    (pass.valid),
+    .pass_ready    (pass.ready),
+    .pass_buffer   (pass.buffer),
+    .pass_pixel    (pass.pixel),
+    .pass_floor    (pass.floor_level),
+    .pass_noise    (pass.noise),
+    .pass_threshold(pass.threshold),
+    .rd_en         (pass.rd_en),
+    .rd_buffer     (pass.rd_buffer),
+    .rd_addr       (pass.rd_addr),
+    .release_valid (pass.release_valid),
+    .release_buffer(pass.release_buffer),
+    .cand_valid    (cand.cand_valid),
+    .cand_pixel    (cand.cand_pixel),
+    .cand_rank     (cand.cand_rank),
+    .cand          (cand.cand),
+    .done_valid    (cand.done_valid),
+    .done_pixel    (cand.done_pixel),
+    .found_valid   (found_valid),
+    .end_valid     (end_valid),
+    .list_clear    (list_clear),
+    .list_count    (list_count),
+    .ctx_busy      (ctx_busy)
+);
