@@ -22,7 +22,7 @@ class InputError(Exception):
     pass
 
 
-def read_lines(path, tag, fields):
+def read_lines(path, tag, fields, allow_empty=False):
     """Lines of one monitor file as tuples of ints, hex where the format says so."""
     if not path or not os.path.isfile(path):
         raise InputError(f"{tag} file {path!r} is missing")
@@ -39,7 +39,7 @@ def read_lines(path, tag, fields):
                                   for p, kind in zip(parts[1:], fields)))
             except ValueError as err:
                 raise InputError(f"{path}:{number}: {err}") from err
-    if not rows:
+    if not rows and not allow_empty:
         raise InputError(f"{tag} file {path!r} is empty")
     return rows
 
@@ -342,6 +342,9 @@ def check_snap(chk, seg_index, closed, dropped, checked, rows):
     if not chk.scene.snapshot_en and snaps:
         chk.fail_other(f"segment {seg_index}: snapshot beats in a build without snapshots")
         return
+    if wanted and not snaps:
+        chk.fail_other(f"segment {seg_index}: {len(wanted)} snapshots expected, none sent")
+        return
     position = 0
     for beats in snaps:
         header = beats[0]
@@ -423,7 +426,7 @@ def main(argv=None):
         chk.scene = scene
         rec_rows = read_lines(args.records, "rec", "dxd")
         hist_rows = read_lines(args.hist, "hist", "dddddx") if args.hist else None
-        snap_rows = read_lines(args.snap, "snap", "dxd") if args.snap else None
+        snap_rows = read_lines(args.snap, "snap", "dxd", allow_empty=True) if args.snap else None
     except (InputError, ValueError) as err:
         chk.fail_other(str(err))
         return finish(chk, args, {})
@@ -433,7 +436,7 @@ def main(argv=None):
     stats = {"latency": [], "latency_dropped": [], "range_error": [], "not_peak": 0}
     rec_parts = split_by_segment(segments, rec_rows)
     hist_parts = split_by_segment(segments, hist_rows) if hist_rows else None
-    snap_parts = split_by_segment(segments, snap_rows) if snap_rows else None
+    snap_parts = split_by_segment(segments, snap_rows) if snap_rows is not None else None
     chk.say(f"scene {args.scene}: test {scene.test or '-'} seed {scene.seed} build "
             f"{scene.pileup_en}{scene.weather_en}{scene.snapshot_en}, "
             f"{len(segments)} reset segment(s)")

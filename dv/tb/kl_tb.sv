@@ -482,6 +482,11 @@ module kl_tb #(
              snap_check.snapshots, u_dut.u_hist_mon.responses, latency_max);
   endtask
 
+  // Test groups
+  `include "kl_tests_weather.svh"
+  `include "kl_tests_control.svh"
+  `include "kl_tests_corner.svh"
+
   initial begin
     string scene_name;
     string rec_name;
@@ -537,7 +542,13 @@ module kl_tb #(
       "frames": test_frames();
       "burst":  test_burst();
       "skip":   test_skip();
-      default:  $fatal(1, "unknown test %s", test_name);
+      default: begin
+        bit handled = 0;
+        run_weather_test(test_name, handled);
+        if (!handled) run_control_test(test_name, handled);
+        if (!handled) run_corner_test(test_name, handled);
+        if (!handled) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
     finish_test();
 

@@ -35,25 +35,34 @@ module kl_coates
   localparam int P_W = 4;  // floor(log2 D)
   localparam int E_W = 17;  // Newton-Raphson factor, UQ1.16
   localparam int X1_W = 17;
-  localparam int R_W = 16;  // h/D, UQ0.16
+  localparam int R_W = 24;  // h/D, UQ0.24
   localparam int RATIO_W = CNT_W + X1_W;
+  localparam int RATIO_PAD = 8;  // h X1 >> p is UQ0.16
   localparam int T_W = 6;
-  localparam int F_W = 10;
-  localparam int STEP_W = 15;
-  localparam int L_W = 16;  // log, UQ4.12
+  localparam int F_W = R_W - T_W;
+  localparam int STEP_W = 23;
+  localparam int L_W = 24;  // log, UQ4.20
   localparam int CORR_W = N_W + L_W;
+  localparam int CORR_SHIFT = 16;  // UQ4.20 times N down to UQ16.4
 
   typedef logic [LN_W-1:0] ln_row_t[2**T_W];
+  typedef logic [STEP_W-1:0] ln_step_row_t[2**T_W];
 
-  // LN[t] and LN[t + 1] as two tables of 2^6 entries each
-  function automatic ln_row_t ln_row(int offset);
+  // LN[t] and LN[t + 1] - LN[t] as two tables of 2^6 entries each
+  function automatic ln_row_t ln_base_row();
     for (int index = 0; index < 2 ** T_W; index++) begin
-      ln_row[index] = LN[index+offset];
+      ln_base_row[index] = LN[index];
     end
   endfunction
 
-  localparam ln_row_t LN_BASE = ln_row(0);
-  localparam ln_row_t LN_NEXT = ln_row(1);
+  function automatic ln_step_row_t ln_step_row();
+    for (int index = 0; index < 2 ** T_W; index++) begin
+      ln_step_row[index] = STEP_W'(LN[index+1] - LN[index]);
+    end
+  endfunction
+
+  localparam ln_row_t LN_BASE = ln_base_row();
+  localparam ln_step_row_t LN_STEP = ln_step_row();
 
   if (PILEUP_EN != 0) begin : g_coates
 
@@ -69,58 +78,58 @@ module kl_coates
       logic             cutoff;
     } side_t;
 
-    logic        [      STAGES:1] valid_q;
-    side_t                        side_q       [2:STAGES];
-    logic                         advance;
+    logic        [             STAGES:1] valid_q;
+    side_t                               side_q       [2:STAGES];
+    logic                                advance;
 
     // Stage 1: D = N - S
-    logic signed [       D_W-1:0] diff_q;
-    logic        [     CNT_W-1:0] count1_q;
-    logic        [    DMIN_W-1:0] dmin_q;
-    logic        [     TAG_W-1:0] tag1_q;
-    logic        [       N_W-1:0] shots1_q;
+    logic signed [              D_W-1:0] diff_q;
+    logic        [            CNT_W-1:0] count1_q;
+    logic        [           DMIN_W-1:0] dmin_q;
+    logic        [            TAG_W-1:0] tag1_q;
+    logic        [              N_W-1:0] shots1_q;
 
     // Stage 2: bypass decision and log2 D
-    logic                         cut;
-    logic                         empty;
-    logic                         full;
-    logic        [       P_W-1:0] log2_d;
-    logic        [       N_W-1:0] diff2_q;
-    logic        [       P_W-1:0] log2_q       [     2:7];
-    logic        [     CNT_W-1:0] count_q      [     2:6];
+    logic                                cut;
+    logic                                empty;
+    logic                                full;
+    logic        [              P_W-1:0] log2_d;
+    logic        [              N_W-1:0] diff2_q;
+    logic        [              P_W-1:0] log2_q       [     2:7];
+    logic        [            CNT_W-1:0] count_q      [     2:6];
 
     // Stage 3: normalize and seed
-    logic        [       M_W-1:0] norm;
-    logic        [       M_W-1:0] norm_q;
-    logic        [    SEED_W-1:0] seed_q       [     3:5];
+    logic        [              M_W-1:0] norm;
+    logic        [              M_W-1:0] norm_q;
+    logic        [           SEED_W-1:0] seed_q       [     3:5];
 
     // Stages 4 to 6: Newton-Raphson step
     /* verilator lint_off UNUSEDSIGNAL */
-    logic        [M_W+SEED_W-1:0] norm_seed;
-    logic        [SEED_W+E_W-1:0] refined;
+    logic        [       M_W+SEED_W-1:0] norm_seed;
+    logic        [       SEED_W+E_W-1:0] refined;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic        [       E_W-1:0] unity_q;
-    logic        [       E_W-1:0] factor_q;
-    logic        [      X1_W-1:0] recip_q;
+    logic        [              E_W-1:0] unity_q;
+    logic        [              E_W-1:0] factor_q;
+    logic        [             X1_W-1:0] recip_q;
 
     // Stages 7 and 8: ratio h/D
-    logic        [   RATIO_W-1:0] ratio_full_q;
-    logic        [   RATIO_W-1:0] ratio_shift;
-    logic        [       R_W-1:0] ratio_q;
+    logic        [          RATIO_W-1:0] ratio_full_q;
+    logic        [RATIO_W+RATIO_PAD-1:0] ratio_shift;
+    logic        [              R_W-1:0] ratio_q;
 
     // Stages 9 to 11: log table and interpolation
-    logic        [       T_W-1:0] ln_index;
-    logic        [    STEP_W-1:0] ln_step_q;
-    logic        [      LN_W-1:0] ln_base_q    [    9:10];
-    logic        [       F_W-1:0] ln_frac_q;
-    logic        [STEP_W+F_W-1:0] ln_interp_q;
-    logic        [       L_W-1:0] log_q;
+    logic        [              T_W-1:0] ln_index;
+    logic        [           STEP_W-1:0] ln_step_q;
+    logic        [             LN_W-1:0] ln_base_q    [    9:10];
+    logic        [              F_W-1:0] ln_frac_q;
+    logic        [       STEP_W+F_W-1:0] ln_interp_q;
+    logic        [              L_W-1:0] log_q;
 
     // Stages 12 and 13: scale by N and clamp
     /* verilator lint_off UNUSEDSIGNAL */
-    logic        [    CORR_W-1:0] corr_q;
+    logic        [           CORR_W-1:0] corr_q;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic        [       C_W-1:0] value_q;
+    logic        [              C_W-1:0] value_q;
 
     assign advance = !stall;
 
@@ -232,12 +241,12 @@ module kl_coates
       end
     end
 
-    // Stage 8: R = min(h X1 >> p, 65535)
-    assign ratio_shift = ratio_full_q >> log2_q[7];
+    // Stage 8: R = min((h X1 << 8) >> p, 2^24 - 1)
+    assign ratio_shift = {ratio_full_q, RATIO_PAD'(0)} >> log2_q[7];
 
     always_ff @(posedge clk) begin
       if (advance) begin
-        ratio_q <= (ratio_shift[RATIO_W-1:R_W] != '0) ? '1 : ratio_shift[R_W-1:0];
+        ratio_q <= (ratio_shift[RATIO_W+RATIO_PAD-1:R_W] != '0) ? '1 : ratio_shift[R_W-1:0];
       end
     end
 
@@ -247,7 +256,7 @@ module kl_coates
     always_ff @(posedge clk) begin
       if (advance) begin
         ln_base_q[9] <= LN_BASE[ln_index];
-        ln_step_q    <= STEP_W'(LN_NEXT[ln_index] - LN_BASE[ln_index]);
+        ln_step_q    <= LN_STEP[ln_index];
         ln_frac_q    <= ratio_q[F_W-1:0];
       end
     end
@@ -274,11 +283,12 @@ module kl_coates
       end
     end
 
-    // Stage 13: c = min(N L >> 8, 0xFFFFF), or the bypass value
+    // Stage 13: c = min(N L >> 16, 0xFFFFF), or the bypass value
     always_ff @(posedge clk) begin
       if (advance) begin
         if (side_q[12].compute) begin
-          value_q <= (corr_q[CORR_W-1:C_W+8] != '0) ? C_MAX : corr_q[C_W+7:8];
+          value_q <= (corr_q[CORR_W-1:C_W+CORR_SHIFT] != '0) ? C_MAX
+              : corr_q[C_W+CORR_SHIFT-1:CORR_SHIFT];
         end else begin
           value_q <= side_q[12].clamp ? C_MAX : '0;
         end

@@ -8,9 +8,9 @@ from pathlib import Path
 SEED_ENTRIES = 64
 SEED_W = 16
 LN_STEPS = 64
-LN_W = 16
-LN_SCALE = 4096
-LN_LAST = 34070
+LN_W = 24
+LN_SCALE = 1 << 20
+LN_LAST = 8721810
 
 
 def seed_table():
@@ -33,8 +33,8 @@ def ln_table():
     return table
 
 
-def rows(values):
-    return ",\n".join(f"      16'd{v}" for v in values)
+def rows(width, values):
+    return ",\n".join(f"      {width}'d{v}" for v in values)
 
 
 def render():
@@ -51,12 +51,12 @@ package kl_coates_tables_pkg;
 
   // Reciprocal seeds, (2^24 / (129 + 2s) + 1) >> 1
   localparam logic [SEED_W-1:0] SEED[SEED_ENTRIES] = '{{
-{rows(seed)}
+{rows(SEED_W, seed)}
   }};
 
-  // -ln(1 - k/64) in UQ4.12, last entry ln(4096)
+  // -ln(1 - k/64) in UQ4.20, last entry ln(4096)
   localparam logic [LN_W-1:0] LN[LN_ENTRIES] = '{{
-{rows(ln)}
+{rows(LN_W, ln)}
   }};
 
 endpackage

@@ -16,6 +16,9 @@ S_MAX = (1 << 23) - 1
 N_MAX = (1 << 16) - 1
 N_REAL_MAX = 4095 * 16
 C_MAX = (1 << 20) - 1
+R_MAX = (1 << 24) - 1
+LN_SCALE = float(1 << 20)
+LN_LAST = 8721810
 
 
 def make_seed():
@@ -25,12 +28,12 @@ def make_seed():
 def make_ln():
     table = []
     for k in range(64):
-        x = -math.log(1.0 - k / 64.0) * 4096.0
+        x = -math.log(1.0 - k / 64.0) * LN_SCALE
         # Far enough from a tie that double precision rounds it right
         assert k == 0 or abs(x - math.floor(x) - 0.5) > 1e-6, k
         table.append(math.floor(x + 0.5))
-    last = math.floor(math.log(4096.0) * 4096.0 + 0.5)
-    assert last == 34070
+    last = math.floor(math.log(4096.0) * LN_SCALE + 0.5)
+    assert last == LN_LAST, last
     table.append(last)
     return table
 
@@ -70,15 +73,15 @@ def correct(h, s, n, dmin, cov=None):
         x0 = SEED[s_index]
         e = (1 << 17) - ((m * x0) >> 16)
         x1 = (x0 * e) >> 16
-        r = (h * x1) >> p
-        if r > 65535:
-            r = 65535
+        r = ((h * x1) << 8) >> p
+        if r > R_MAX:
+            r = R_MAX
             if cov:
                 cov.ratio_clamped += 1
-        t = r >> 10
-        f = r & 1023
-        ln = LN[t] + (((LN[t + 1] - LN[t]) * f) >> 10)
-        c = (n * ln) >> 8
+        t = r >> 18
+        f = r & ((1 << 18) - 1)
+        ln = LN[t] + (((LN[t + 1] - LN[t]) * f) >> 18)
+        c = (n * ln) >> 16
         if c > C_MAX:
             c = C_MAX
             if cov:
@@ -182,6 +185,7 @@ def main():
     assert cov.seed_index == set(range(64))
     assert cov.log_index == set(range(64))
     assert cov.log2 == set(range(1, 16))
+    assert cov.value_clamped > 0
     print(f"{len(lines)} vectors, kinds {dict(cov.kinds)}, value clamped {cov.value_clamped}, "
           f"ratio clamped {cov.ratio_clamped}")
 

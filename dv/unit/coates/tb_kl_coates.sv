@@ -1,4 +1,4 @@
-// Coates pipeline testbench: vectors from gen_vectors.py, random gaps and stalls
+// Coates pipeline testbench: vectors from gen.py, random gaps and stalls
 
 module tb_kl_coates;
   import kl_pkg::*;
