@@ -32,7 +32,7 @@ elab-%:
 	@echo "elab $*: clean"
 
 # Unit testbenches: each has a top module and may have a vector generator
-UNITS          := hist coates echo weather ingest
+UNITS          := hist coates echo weather ingest regs
 UNIT_TOP_echo  := tb_kl_pass2
 UNIT_GEN_echo  := gen_cases.py
 unit_top        = $(or $(UNIT_TOP_$(1)),tb_kl_$(1))

@@ -1,0 +1,13 @@
+rtl/core/kl_pkg.sv
+rtl/core/kl_ctrl_if.sv
+rtl/core/kl_stat_if.sv
+rtl/core/kl_cand_if.sv
+rtl/core/kl_proc_if.sv
+rtl/core/kl_pixrec_if.sv
+-f rtl/mem/mem.f
+-f rtl/mem/sim/sim.f
+-f rtl/weather/weather.f
+-f rtl/regs/regs.f
+rtl/chk/kl_wxregs_chk.sv
+rtl/chk/kl_wxregs_bind.sv
+dv/unit/regs/tb_kl_regs.sv

@@ -1,0 +1,1 @@
+rtl/regs/kl_regs.sv

@@ -1,0 +1,220 @@
+/* Kecskemet-LRP register map */
+#ifndef KL_REGS_H
+#define KL_REGS_H
+
+/* Register offsets from the block base, in bytes */
+#define KL_CTRL_OFFSET            0x000u
+#define KL_STATUS_OFFSET          0x004u
+#define KL_BUILD_OFFSET           0x008u
+#define KL_IRQ_STATUS_OFFSET      0x00Cu
+#define KL_IRQ_ENABLE_OFFSET      0x010u
+#define KL_FRAME_COUNT_OFFSET     0x014u
+#define KL_OVERRUN_COUNT_OFFSET   0x018u
+#define KL_MISSING_COUNT_OFFSET   0x01Cu
+#define KL_DUP_COUNT_OFFSET       0x020u
+#define KL_ID_ERROR_COUNT_OFFSET  0x024u
+#define KL_FOG_COUNT_OFFSET       0x028u
+#define KL_RAIN_COUNT_OFFSET      0x02Cu
+#define KL_LAST_FRAME_OFFSET      0x030u
+#define KL_FRAME_CFG_OFFSET       0x040u
+#define KL_WINDOW_OFFSET          0x044u
+#define KL_HOT_CFG_OFFSET         0x048u
+#define KL_SHOT_CFG_OFFSET        0x04Cu
+#define KL_PILEUP_CFG_OFFSET      0x050u
+#define KL_TAPS_OFFSET            0x054u
+#define KL_FILTER_OFFSET          0x058u
+#define KL_MIN_HEIGHT_OFFSET      0x05Cu
+#define KL_NOISE_MIN_OFFSET       0x060u
+#define KL_CLASS_CFG_OFFSET       0x064u
+#define KL_WEATHER_CFG_OFFSET     0x068u
+#define KL_RANGE_CFG_OFFSET       0x06Cu
+#define KL_SNAP_CFG_OFFSET        0x070u
+
+/* Drop counters: lane 0 to 15, reason 0 to 4 */
+#define KL_DROP_BASE_OFFSET       0x100u
+#define KL_DROP_LANE_STRIDE       32u
+#define KL_DROP_REASON_STRIDE     4u
+#define KL_DROP_OFFSET(lane, reason) \
+  (KL_DROP_BASE_OFFSET + KL_DROP_LANE_STRIDE * (unsigned)(lane) + \
+   KL_DROP_REASON_STRIDE * (unsigned)(reason))
+#define KL_LANES                  16u
+#define KL_DROP_REASONS           5u
+#define KL_DROP_PARITY            0u
+#define KL_DROP_WINDOW            1u
+#define KL_DROP_HOT               2u
+#define KL_DROP_OVERRUN           3u
+#define KL_DROP_FIFO              4u
+
+/* Reset values */
+#define KL_CTRL_RESET             0x00000000u
+#define KL_STATUS_RESET           0x00000000u
+#define KL_IRQ_STATUS_RESET       0x00000000u
+#define KL_IRQ_ENABLE_RESET       0x00000000u
+#define KL_FRAME_COUNT_RESET      0x00000000u
+#define KL_OVERRUN_COUNT_RESET    0x00000000u
+#define KL_MISSING_COUNT_RESET    0x00000000u
+#define KL_DUP_COUNT_RESET        0x00000000u
+#define KL_ID_ERROR_COUNT_RESET   0x00000000u
+#define KL_FOG_COUNT_RESET        0x00000000u
+#define KL_RAIN_COUNT_RESET       0x00000000u
+#define KL_LAST_FRAME_RESET       0x00000000u
+#define KL_FRAME_CFG_RESET        0x02BC0040u
+#define KL_WINDOW_RESET           0x07FF0000u
+#define KL_HOT_CFG_RESET          0x00000000u
+#define KL_SHOT_CFG_RESET         0x00010004u
+#define KL_PILEUP_CFG_RESET       0x00000008u
+#define KL_TAPS_RESET             0x01030301u
+#define KL_FILTER_RESET           0x50304003u
+#define KL_MIN_HEIGHT_RESET       0x00000030u
+#define KL_NOISE_MIN_RESET        0x00000010u
+#define KL_CLASS_CFG_RESET        0xA0500C06u
+#define KL_WEATHER_CFG_RESET      0x0004014Du
+#define KL_RANGE_CFG_RESET        0xFFF895E5u
+#define KL_SNAP_CFG_RESET         0x00000000u
+#define KL_DROP_RESET             0x00000000u
+
+/* BUILD is fixed by the build: the default build has every option, the minimal build none */
+#define KL_BUILD_DEFAULT          0x08001007u
+#define KL_BUILD_MINIMAL          0x08001000u
+
+/* CTRL */
+#define KL_CTRL_ENABLE_SHIFT      0u
+#define KL_CTRL_ENABLE_MASK       0x00000001u
+#define KL_CTRL_STAT_CLEAR_SHIFT  1u
+#define KL_CTRL_STAT_CLEAR_MASK   0x00000002u
+
+/* STATUS */
+#define KL_STATUS_INIT_DONE_SHIFT   0u
+#define KL_STATUS_INIT_DONE_MASK    0x00000001u
+#define KL_STATUS_FRAME_OPEN_SHIFT  1u
+#define KL_STATUS_FRAME_OPEN_MASK   0x00000002u
+#define KL_STATUS_PROCESSING_SHIFT  2u
+#define KL_STATUS_PROCESSING_MASK   0x00000004u
+#define KL_STATUS_TOKENS_SHIFT      4u
+#define KL_STATUS_TOKENS_MASK       0x000000F0u
+
+/* BUILD */
+#define KL_BUILD_PILEUP_EN_SHIFT    0u
+#define KL_BUILD_PILEUP_EN_MASK     0x00000001u
+#define KL_BUILD_WEATHER_EN_SHIFT   1u
+#define KL_BUILD_WEATHER_EN_MASK    0x00000002u
+#define KL_BUILD_SNAPSHOT_EN_SHIFT  2u
+#define KL_BUILD_SNAPSHOT_EN_MASK   0x00000004u
+#define KL_BUILD_LANES_SHIFT        8u
+#define KL_BUILD_LANES_MASK         0x00001F00u
+#define KL_BUILD_BINS_SHIFT         16u
+#define KL_BUILD_BINS_MASK          0x0FFF0000u
+
+/* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
+#define KL_IRQ_FRAME_DONE_SHIFT     0u
+#define KL_IRQ_FRAME_DONE_MASK      0x00000001u
+#define KL_IRQ_OVERRUN_SHIFT        1u
+#define KL_IRQ_OVERRUN_MASK         0x00000002u
+#define KL_IRQ_PARITY_SHIFT         2u
+#define KL_IRQ_PARITY_MASK          0x00000004u
+#define KL_IRQ_HOT_SHIFT            3u
+#define KL_IRQ_HOT_MASK             0x00000008u
+#define KL_IRQ_SHOT_ID_SHIFT        4u
+#define KL_IRQ_SHOT_ID_MASK         0x00000010u
+#define KL_IRQ_SATURATION_SHIFT     5u
+#define KL_IRQ_SATURATION_MASK      0x00000020u
+#define KL_IRQ_SNAPSHOT_SHIFT       6u
+#define KL_IRQ_SNAPSHOT_MASK        0x00000040u
+#define KL_IRQ_ALL_MASK             0x0000007Fu
+
+/* Statistics counters, DROP included, saturate at KL_COUNT_MAX */
+#define KL_COUNT_SHIFT              0u
+#define KL_COUNT_MASK               0x00000FFFu
+#define KL_COUNT_MAX                4095u
+
+/* LAST_FRAME */
+#define KL_LAST_FRAME_SHIFT         0u
+#define KL_LAST_FRAME_MASK          0x0000FFFFu
+
+/* FRAME_CFG */
+#define KL_FRAME_CFG_SHOTS_PER_FRAME_SHIFT  0u
+#define KL_FRAME_CFG_SHOTS_PER_FRAME_MASK   0x000001FFu
+#define KL_FRAME_CFG_SHOTS_PER_FRAME_MIN    1u
+#define KL_FRAME_CFG_SHOTS_PER_FRAME_MAX    400u
+#define KL_FRAME_CFG_LISTEN_TIMEOUT_SHIFT   16u
+#define KL_FRAME_CFG_LISTEN_TIMEOUT_MASK    0xFFFF0000u
+
+/* WINDOW */
+#define KL_WINDOW_BLANK_END_SHIFT     0u
+#define KL_WINDOW_BLANK_END_MASK      0x000007FFu
+#define KL_WINDOW_RANGE_LIMIT_SHIFT   16u
+#define KL_WINDOW_RANGE_LIMIT_MASK    0x07FF0000u
+
+/* HOT_CFG */
+#define KL_HOT_CFG_HOT_LIMIT_SHIFT    0u
+#define KL_HOT_CFG_HOT_LIMIT_MASK     0x0000FFFFu
+
+/* SHOT_CFG */
+#define KL_SHOT_CFG_SKIP_MAX_SHIFT    0u
+#define KL_SHOT_CFG_SKIP_MAX_MASK     0x000000FFu
+#define KL_SHOT_CFG_SPAD_COUNT_SHIFT  16u
+#define KL_SHOT_CFG_SPAD_COUNT_MASK   0x001F0000u
+#define KL_SHOT_CFG_SPAD_COUNT_MIN    1u
+#define KL_SHOT_CFG_SPAD_COUNT_MAX    16u
+
+/* PILEUP_CFG */
+#define KL_PILEUP_CFG_PILEUP_DMIN_SHIFT  0u
+#define KL_PILEUP_CFG_PILEUP_DMIN_MASK   0x0000FFFFu
+
+/* TAPS */
+#define KL_TAPS_TAP0_SHIFT            0u
+#define KL_TAPS_TAP0_MASK             0x000000FFu
+#define KL_TAPS_TAP1_SHIFT            8u
+#define KL_TAPS_TAP1_MASK             0x0000FF00u
+#define KL_TAPS_TAP2_SHIFT            16u
+#define KL_TAPS_TAP2_MASK             0x00FF0000u
+#define KL_TAPS_TAP3_SHIFT            24u
+#define KL_TAPS_TAP3_MASK             0xFF000000u
+
+/* FILTER, each K in UQ4.4 */
+#define KL_FILTER_SHIFT_SHIFT         0u
+#define KL_FILTER_SHIFT_MASK          0x0000000Fu
+#define KL_FILTER_THR_K_SHIFT         8u
+#define KL_FILTER_THR_K_MASK          0x0000FF00u
+#define KL_FILTER_PROM_K_SHIFT        16u
+#define KL_FILTER_PROM_K_MASK         0x00FF0000u
+#define KL_FILTER_KEEP_K_SHIFT        24u
+#define KL_FILTER_KEEP_K_MASK         0xFF000000u
+
+/* MIN_HEIGHT and NOISE_MIN, UQ16.4 */
+#define KL_MIN_HEIGHT_SHIFT           0u
+#define KL_MIN_HEIGHT_MASK            0x000FFFFFu
+#define KL_NOISE_MIN_SHIFT            0u
+#define KL_NOISE_MIN_MASK             0x000FFFFFu
+
+/* CLASS_CFG, ratios in UQ4.4 */
+#define KL_CLASS_CFG_HARD_WIDTH_SHIFT  0u
+#define KL_CLASS_CFG_HARD_WIDTH_MASK   0x0000003Fu
+#define KL_CLASS_CFG_SOFT_WIDTH_SHIFT  8u
+#define KL_CLASS_CFG_SOFT_WIDTH_MASK   0x00003F00u
+#define KL_CLASS_CFG_HARD_RATIO_SHIFT  16u
+#define KL_CLASS_CFG_HARD_RATIO_MASK   0x00FF0000u
+#define KL_CLASS_CFG_SOFT_RATIO_SHIFT  24u
+#define KL_CLASS_CFG_SOFT_RATIO_MASK   0xFF000000u
+
+/* WEATHER_CFG */
+#define KL_WEATHER_CFG_NEAR_BIN_SHIFT  0u
+#define KL_WEATHER_CFG_NEAR_BIN_MASK   0x000007FFu
+#define KL_WEATHER_CFG_FOG_K_SHIFT     16u
+#define KL_WEATHER_CFG_FOG_K_MASK      0x001F0000u
+#define KL_WEATHER_CFG_FOG_K_MIN       1u
+#define KL_WEATHER_CFG_FOG_K_MAX       16u
+
+/* RANGE_CFG, RANGE_SCALE in UQ9.7 and RANGE_OFFSET signed Q11.4 */
+#define KL_RANGE_CFG_RANGE_SCALE_SHIFT   0u
+#define KL_RANGE_CFG_RANGE_SCALE_MASK    0x0000FFFFu
+#define KL_RANGE_CFG_RANGE_OFFSET_SHIFT  16u
+#define KL_RANGE_CFG_RANGE_OFFSET_MASK   0xFFFF0000u
+
+/* SNAP_CFG */
+#define KL_SNAP_CFG_PIXEL_SHIFT       0u
+#define KL_SNAP_CFG_PIXEL_MASK        0x0000000Fu
+#define KL_SNAP_CFG_ENABLE_SHIFT      8u
+#define KL_SNAP_CFG_ENABLE_MASK       0x00000100u
+
+#endif /* KL_REGS_H */
