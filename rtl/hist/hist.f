@@ -1,0 +1,2 @@
+rtl/hist/kl_hist_lane.sv
+rtl/hist/kl_hist.sv
