@@ -17,3 +17,6 @@ SYNTH      ?= gatesyn
 
 tools-check:
 	@for tool in poppy gatesyn; do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+# Lines of a simulation log that mean the design did not build
+SIM_BUILD_ERROR := ^([^ :]+:[0-9]+|poppy): error:
