@@ -6,6 +6,7 @@ SEEDS   ?= 1 2
 JOBS    ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/synth.mk
 
 RTL_F       := rtl/kl.f
 SIM_F       := rtl/kl_sim.f
