@@ -40,6 +40,8 @@ module kl_coates
   localparam int RATIO_PAD = 8;  // h X1 >> p is UQ0.16
   localparam int T_W = 6;
   localparam int F_W = R_W - T_W;
+  localparam int F_LOW_W = F_W / 2;  // the interpolation product is taken in two halves
+  localparam int F_HIGH_W = F_W - F_LOW_W;
   localparam int STEP_W = 23;
   localparam int L_W = 24;  // log, UQ4.20
   localparam int CORR_W = N_W + L_W;
@@ -79,7 +81,7 @@ module kl_coates
     } side_t;
 
     logic        [             STAGES:1] valid_q;
-    side_t                               side_q       [2:STAGES];
+    side_t                               side_q           [2:STAGES];
     logic                                advance;
 
     // Stage 1: D = N - S
@@ -95,13 +97,13 @@ module kl_coates
     logic                                full;
     logic        [              P_W-1:0] log2_d;
     logic        [              N_W-1:0] diff2_q;
-    logic        [              P_W-1:0] log2_q       [     2:7];
-    logic        [            CNT_W-1:0] count_q      [     2:6];
+    logic        [              P_W-1:0] log2_q           [     2:7];
+    logic        [            CNT_W-1:0] count_q          [     2:6];
 
     // Stage 3: normalize and seed
     logic        [              M_W-1:0] norm;
     logic        [              M_W-1:0] norm_q;
-    logic        [           SEED_W-1:0] seed_q       [     3:5];
+    logic        [           SEED_W-1:0] seed_q           [     3:5];
 
     // Stages 4 to 6: Newton-Raphson step
     /* verilator lint_off UNUSEDSIGNAL */
@@ -120,9 +122,14 @@ module kl_coates
     // Stages 9 to 11: log table and interpolation
     logic        [              T_W-1:0] ln_index;
     logic        [           STEP_W-1:0] ln_step_q;
-    logic        [             LN_W-1:0] ln_base_q    [    9:10];
-    logic        [              F_W-1:0] ln_frac_q;
-    logic        [       STEP_W+F_W-1:0] ln_interp_q;
+    logic        [             LN_W-1:0] ln_base_q        [    9:10];
+    logic        [         F_HIGH_W-1:0] ln_frac_high_q;
+    logic        [          F_LOW_W-1:0] ln_frac_low_q;
+    logic        [  STEP_W+F_HIGH_W-1:0] ln_interp_high_q;
+    logic        [   STEP_W+F_LOW_W-1:0] ln_interp_low_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic        [         LN_W+F_W-1:0] ln_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic        [              L_W-1:0] log_q;
 
     // Stages 12 and 13: scale by N and clamp
@@ -255,24 +262,29 @@ module kl_coates
 
     always_ff @(posedge clk) begin
       if (advance) begin
-        ln_base_q[9] <= LN_BASE[ln_index];
-        ln_step_q    <= LN_STEP[ln_index];
-        ln_frac_q    <= ratio_q[F_W-1:0];
+        ln_base_q[9]   <= LN_BASE[ln_index];
+        ln_step_q      <= LN_STEP[ln_index];
+        ln_frac_high_q <= ratio_q[F_W-1:F_LOW_W];
+        ln_frac_low_q  <= ratio_q[F_LOW_W-1:0];
       end
     end
 
-    // Stage 10: interpolation product
+    // Stage 10: interpolation product in two halves
     always_ff @(posedge clk) begin
       if (advance) begin
-        ln_interp_q   <= ln_step_q * ln_frac_q;
-        ln_base_q[10] <= ln_base_q[9];
+        ln_interp_high_q <= ln_step_q * ln_frac_high_q;
+        ln_interp_low_q  <= ln_step_q * ln_frac_low_q;
+        ln_base_q[10]    <= ln_base_q[9];
       end
     end
 
-    // Stage 11: L
+    // Stage 11: L, with the halves added below the base so that the low carries reach it
+    assign ln_sum = {ln_base_q[10], F_W'(0)} + (LN_W + F_W)'({ln_interp_high_q, F_LOW_W'(0)})
+        + (LN_W + F_W)'(ln_interp_low_q);
+
     always_ff @(posedge clk) begin
       if (advance) begin
-        log_q <= ln_base_q[10] + L_W'(ln_interp_q >> F_W);
+        log_q <= ln_sum[F_W+:L_W];
       end
     end
 

@@ -86,6 +86,17 @@ module kl_echo_detect
     return (a < b) ? a : b;
   endfunction
 
+  // Minimum of a pair of levels as far as the side range reaches, which is both, the near one or none
+  function automatic logic [LEVEL_W-1:0] pair_min(
+      input logic [1:0] reach, input logic [LEVEL_W-1:0] near, input logic [LEVEL_W-1:0] far);
+    if (reach[1]) begin
+      return lower(near, far);
+    end else if (reach[0]) begin
+      return near;
+    end
+    return '1;
+  endfunction
+
   // Window lines
   logic [LEVEL_W-1:0] level_line[LINE];
   logic [AREA_W-1:0] sum_line[SUM_LINE];
@@ -102,8 +113,8 @@ module kl_echo_detect
   logic [HALF-1:0] higher_right;
   logic [HALF-1:0] inside_left;
   logic [HALF-1:0] inside_right;
-  logic [HALF-1:0][LEVEL_W-1:0] masked_left;
-  logic [HALF-1:0][LEVEL_W-1:0] masked_right;
+  logic [HALF/2-1:0][LEVEL_W-1:0] pair_left;
+  logic [HALF/2-1:0][LEVEL_W-1:0] pair_right;
   logic [HALF/2-1:0][LEVEL_W-1:0] min1_left;
   logic [HALF/2-1:0][LEVEL_W-1:0] min1_right;
   logic [HALF/4-1:0][LEVEL_W-1:0] min2_left;
@@ -185,30 +196,36 @@ module kl_echo_detect
     peak_right <= level_line[HALF-1];
   end
 
-  // Stage 1: side ranges up to the nearest higher level, first min level
+  // Stage 1: side ranges up to the nearest higher level, first min level. The ranges are prefix ORs
+  // of the higher flags in log depth, and the pair minima are taken while the ranges settle.
   always_comb begin
-    logic open_left;
-    logic open_right;
-    open_left  = 1'b1;
-    open_right = 1'b1;
-    for (int distance = 1; distance <= HALF; distance++) begin
-      open_left = open_left && !higher_left[distance-1];
-      open_right = open_right && !higher_right[distance-1];
-      inside_left[distance-1] = open_left;
-      inside_right[distance-1] = open_right;
+    logic [HALF-1:0] blocked_left;
+    logic [HALF-1:0] blocked_right;
+    blocked_left  = higher_left;
+    blocked_right = higher_right;
+    for (int step = 1; step < HALF; step = 2 * step) begin
+      blocked_left  = blocked_left | (blocked_left << step);
+      blocked_right = blocked_right | (blocked_right << step);
     end
-    for (int distance = 1; distance <= HALF; distance++) begin
-      masked_left[distance-1] = inside_left[distance-1] ? level_line[HALF+distance+STAGE_MIN] : '1;
-      masked_right[distance-1] = inside_right[distance-1] ?
-          level_line[HALF-distance+STAGE_MIN] : '1;
+    inside_left  = ~blocked_left;
+    inside_right = ~blocked_right;
+    for (int pair = 0; pair < HALF / 2; pair++) begin
+      pair_left[pair] = pair_min(
+        inside_left[2*pair+:2],
+        level_line[HALF+2*pair+1+STAGE_MIN],
+        level_line[HALF+2*pair+2+STAGE_MIN]
+      );
+      pair_right[pair] = pair_min(
+        inside_right[2*pair+:2],
+        level_line[HALF-2*pair-1+STAGE_MIN],
+        level_line[HALF-2*pair-2+STAGE_MIN]
+      );
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int pair = 0; pair < HALF / 2; pair++) begin
-      min1_left[pair]  <= lower(masked_left[2*pair], masked_left[2*pair+1]);
-      min1_right[pair] <= lower(masked_right[2*pair], masked_right[2*pair+1]);
-    end
+    min1_left <= pair_left;
+    min1_right <= pair_right;
     numerator <= $signed({1'b0, peak_right}) - $signed({1'b0, peak_left});
     den_half <= {carry[STAGE_PEAK].peak, 1'b0} - (Y_W + 1)'(peak_left) - (Y_W + 1)'(peak_right);
     floor_gap <= $signed(

@@ -1,9 +1,10 @@
 // Matched filter of pass 2
 //
-// A four-tap FIR in transposed form: every new count is multiplied by all four taps in one stage,
-// and the products are added into a chain of partial sums, one add per stage. The sum is shifted
-// and saturated to 24 bits. Each slot of the stream carries a valid bit and a tag, and the output
-// of a slot that holds no bin is forced to zero, so the gaps between pixels read as y = 0.
+// A four-tap FIR in transposed form: every new count is registered next to a copy of the taps and
+// multiplied by all four taps in the following stage, and the products are added into a chain of
+// partial sums, one add per stage. The sum is shifted and saturated to 24 bits. Each slot of the
+// stream carries a valid bit and a tag, and the output of a slot that holds no bin is forced to
+// zero, so the gaps between pixels read as y = 0.
 module kl_echo_filter
   import kl_pkg::*;
 #(
@@ -24,8 +25,10 @@ module kl_echo_filter
   localparam int PRODUCT_W = C_W + 8;
   localparam int SUM_W = PRODUCT_W + 2;
   localparam int CENTRE_DELAY = 2;
-  localparam int LATENCY = CENTRE_DELAY + 3;
+  localparam int LATENCY = CENTRE_DELAY + 4;
 
+  logic [C_W-1:0] operand;
+  logic [TAPS-1:0][7:0] weight;
   logic [TAPS-1:0][PRODUCT_W-1:0] product;
   logic [PRODUCT_W-1:0] partial1;
   logic [PRODUCT_W:0] partial2;
@@ -35,10 +38,16 @@ module kl_echo_filter
   logic [LATENCY-2:0] valid_pipe;
   logic [LATENCY-2:0][TAG_W-1:0] tag_pipe;
 
-  // Products, the count of an empty slot taken as zero
+  // Operands, the count of an empty slot taken as zero
+  always_ff @(posedge clk) begin
+    operand <= in_valid ? in_count : '0;
+    weight  <= taps;
+  end
+
+  // Products
   always_ff @(posedge clk) begin
     for (int tap = 0; tap < TAPS; tap++) begin
-      product[tap] <= in_valid ? in_count * taps[tap] : '0;
+      product[tap] <= operand * weight[tap];
     end
   end
 

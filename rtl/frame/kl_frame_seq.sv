@@ -27,26 +27,28 @@ module kl_frame_seq
   } bank_state_e;
 
   // Run totals live in a ring with one slot per run in the queue. Tokens alternate between runs
-  // and at most two bank frames, so no more than three runs are ever queued.
+  // and at most two bank frames, so no more than three runs are ever queued. The ring is stored in
+  // four entries so that every pointer value reads a real one, and the fourth is never written.
   localparam int RUN_SLOTS = 3;
   localparam int SLOT_W = 2;
+  localparam int RUN_ENTRIES = 2 ** SLOT_W;
   localparam int JOBS_PER_ENGINE = LANES / ENGINES;
   localparam int JOB_W = $clog2(JOBS_PER_ENGINE);
   localparam int READS_W = $clog2(LANES + 1);
 
   typedef logic [LANES-1:0][STAT_W-1:0] lane_drops_t;
 
-  bank_state_e                    bank_state_q           [    BANKS];
+  bank_state_e                    bank_state_q           [      BANKS];
   logic                           oldest_bank_q;
 
   // Bank contexts
-  logic           [  FRAME_W-1:0] context_frame_q        [    BANKS];
-  kl_param_t                      context_param_q        [    BANKS];
-  logic                           context_first_q        [    BANKS];
-  logic           [   SPAN_W-1:0] context_span_q         [    BANKS];
-  kl_shot_flags_t                 context_flags_q        [    BANKS];
-  lane_drops_t                    context_drops_q        [    BANKS];
-  logic           [    LANES-1:0] context_hot_q          [    BANKS];
+  logic           [  FRAME_W-1:0] context_frame_q        [      BANKS];
+  kl_param_t                      context_param_q        [      BANKS];
+  logic                           context_first_q        [      BANKS];
+  logic           [   SPAN_W-1:0] context_span_q         [      BANKS];
+  kl_shot_flags_t                 context_flags_q        [      BANKS];
+  lane_drops_t                    context_drops_q        [      BANKS];
+  logic           [    LANES-1:0] context_hot_q          [      BANKS];
 
   // Open frame
   logic           [  FRAME_W-1:0] frame_number_q;
@@ -58,8 +60,8 @@ module kl_frame_seq
   logic                           close_dropped;
 
   // Run totals
-  lane_drops_t                    run_drops_q            [RUN_SLOTS];
-  logic           [    LANES-1:0] run_hot_q              [RUN_SLOTS];
+  lane_drops_t                    run_drops_q            [RUN_ENTRIES];
+  logic           [    LANES-1:0] run_hot_q              [RUN_ENTRIES];
   logic           [   SLOT_W-1:0] run_head_slot_q;
   logic           [   SLOT_W-1:0] run_tail_slot_q;
   logic           [   SLOT_W-1:0] run_new_slot;
@@ -77,13 +79,14 @@ module kl_frame_seq
   logic                           proc_active_q;
   logic                           proc_start_q;
   logic                           proc_bank_q;
+  kl_param_t                      proc_param_q;
   logic                           proc_prev_valid_q;
   logic                           proc_popped_q;
   logic           [  READS_W-1:0] reads_done_q;
   logic           [  FRAME_W-1:0] last_processed_q;
   logic                           last_processed_valid_q;
   logic           [  ENGINES-1:0] job_valid_q;
-  logic           [    JOB_W-1:0] job_index_q            [  ENGINES];
+  logic           [    JOB_W-1:0] job_index_q            [    ENGINES];
   logic           [  ENGINES-1:0] job_ready;
   logic           [  ENGINES-1:0] job_read_done;
 
@@ -193,6 +196,7 @@ module kl_frame_seq
       proc_active_q          <= 1'b0;
       proc_start_q           <= 1'b0;
       proc_bank_q            <= 1'b0;
+      proc_param_q           <= PARAM_RESET;
       proc_prev_valid_q      <= 1'b0;
       proc_popped_q          <= 1'b0;
       reads_done_q           <= '0;
@@ -203,6 +207,7 @@ module kl_frame_seq
       if (drain_start) begin
         proc_active_q <= 1'b1;
         proc_bank_q <= drain_bank;
+        proc_param_q <= context_param_q[drain_bank];
         proc_prev_valid_q <= last_processed_valid_q && !context_first_q[drain_bank]
             && (context_frame_q[drain_bank] == last_processed_q + 1'b1);
         proc_popped_q <= 1'b0;
@@ -227,7 +232,8 @@ module kl_frame_seq
   assign proc.frame = context_frame_q[proc_bank_q];
   assign proc.span = context_span_q[proc_bank_q];
   assign proc.prev_valid = proc_prev_valid_q;
-  assign proc.param = context_param_q[proc_bank_q];
+  // Parameters are a registered copy, to keep the bank select off the units' multiplier paths
+  assign proc.param = proc_param_q;
 
   // Pixel jobs, engine e takes pixels e, e+2, ... e+14
   assign job_ready = {job1.ready, job0.ready};
@@ -298,18 +304,17 @@ module kl_frame_seq
   assign run_retired = token.pop && (head.kind == TOKEN_RUN);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_run_sum
-    logic [  STAT_W:0] sum;
-    logic [STAT_W-1:0] base;
+    logic [STAT_W:0] sum;
 
-    assign base = (run_consumed && (run_head_slot_q == run_tail_slot_q)) ? '0
-        : run_drops_q[run_tail_slot_q][lane];
-    assign sum = base + frame.close_drops[lane];
-    assign run_drops_sum[lane] = sum[STAT_W] ? STAT_MAX : sum[STAT_W-1:0];
+    // Add before the clear is known, and let the clear pick the close's drops alone
+    assign sum = run_drops_q[run_tail_slot_q][lane] + frame.close_drops[lane];
+    assign run_drops_sum[lane] = (run_consumed && (run_head_slot_q == run_tail_slot_q))
+        ? frame.close_drops[lane] : sum[STAT_W] ? STAT_MAX : sum[STAT_W-1:0];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int slot = 0; slot < RUN_SLOTS; slot++) begin
+      for (int slot = 0; slot < RUN_ENTRIES; slot++) begin
         run_drops_q[slot] <= '0;
         run_hot_q[slot]   <= '0;
       end

@@ -57,7 +57,6 @@ module kl_ram_1r1w #(
     logic [TILE_ADDR_W-1:0] wr_tile_addr;
     logic [ROW_W-1:0] rd_row;
     logic [ROW_W-1:0] wr_row;
-    logic [ROW_W-1:0] rd_row_q;
     logic [ROWS-1:0][PAD_WIDTH-1:0] row_data;
 
     // Address split
@@ -94,12 +93,18 @@ module kl_ram_1r1w #(
     end
 
     // Output row select
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= rd_row;
-      end
-    end
+    if (ROWS > 1) begin : g_row_select
+      logic [ROW_W-1:0] rd_row_q;
 
-    assign rd_data = row_data[rd_row_q][WIDTH-1:0];
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      assign rd_data = row_data[rd_row_q][WIDTH-1:0];
+    end else begin : g_row_single
+      assign rd_data = row_data[0][WIDTH-1:0];
+    end
   end
 endmodule

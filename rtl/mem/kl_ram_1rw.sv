@@ -54,7 +54,6 @@ module kl_ram_1rw #(
     logic [PAD_WIDTH-1:0] wdata_pad;
     logic [TILE_ADDR_W-1:0] tile_addr;
     logic [ROW_W-1:0] row_sel;
-    logic [ROW_W-1:0] row_sel_q;
     logic [ROWS-1:0][PAD_WIDTH-1:0] row_data;
 
     // Address split
@@ -83,12 +82,18 @@ module kl_ram_1rw #(
     end
 
     // Output row select
-    always_ff @(posedge clk) begin
-      if (en) begin
-        row_sel_q <= row_sel;
-      end
-    end
+    if (ROWS > 1) begin : g_row_select
+      logic [ROW_W-1:0] row_sel_q;
 
-    assign rdata = row_data[row_sel_q][WIDTH-1:0];
+      always_ff @(posedge clk) begin
+        if (en) begin
+          row_sel_q <= row_sel;
+        end
+      end
+
+      assign rdata = row_data[row_sel_q][WIDTH-1:0];
+    end else begin : g_row_single
+      assign rdata = row_data[0][WIDTH-1:0];
+    end
   end
 endmodule
