@@ -1,1 +1,12 @@
 `verilator_config
+
+// The package holds constants that only the checkers and testbenches use
+lint_off -rule UNUSEDPARAM -file "*rtl/core/kl_pkg.sv" -match "*BANK_READ_LATENCY*"
+lint_off -rule UNUSEDPARAM -file "*rtl/core/kl_pkg.sv" -match "*TOKEN_BOUND*"
+
+// The frame context carries the whole parameter set and each processing unit reads its own fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/kl_proc_if.sv" -match "*'param'*"
+
+// Read by the bound checkers only: the draining bank and the bank of the head token
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/kl_proc_if.sv" -match "*'bank'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/kl_token_if.sv" -match "*'head'*"
