@@ -120,12 +120,18 @@ package kl_tb_pkg;
     real amplitude;
   } kl_return_t;
 
+  // Spread is the range spread of the drops behind one return, in ns
   typedef struct {
     real bin;
     real amplitude;
     int  first_shot;
     int  last_shot;
+    real spread;
   } kl_raindrop_t;
+
+  // Fog truth is logged as slices of this many bins out to this many decay lengths
+  localparam real FOG_SLICE_BINS = 2.0;
+  localparam real FOG_TRUTH_LENGTHS = 5.0;
 
   // Returns and backgrounds of every pixel, constant over the shots that use it
   class kl_scene;
@@ -152,16 +158,20 @@ package kl_tb_pkg;
       hard[pixel].push_back(item);
     endfunction
 
-    function void add_raindrop(int pixel, real bin, real amplitude, int first_shot, int last_shot);
+    function void add_raindrop(int pixel, real bin, real amplitude, int first_shot, int last_shot,
+                               real spread = 0.0);
       kl_raindrop_t item;
       item.bin = bin;
       item.amplitude = amplitude;
       item.first_shot = first_shot;
       item.last_shot = last_shot;
+      item.spread = spread;
       rain[pixel].push_back(item);
     endfunction
 
-    // Sun is given per bin, fog and rain as averages over the frame's shots
+    // Sun is given per bin, rain as an average over the frame's shots. Fog is written as slices
+    // of its exponential tail, each with its centre and share of the photons, so that a score can
+    // tell a fog echo anywhere along the tail.
     function void log_objects(int fd, int frame, int shots);
       for (int pixel = 0; pixel < LANES; pixel++) begin
         if (sun_rate[pixel] > 0.0) begin
@@ -172,8 +182,13 @@ package kl_tb_pkg;
                   hard[pixel][index].amplitude);
         end
         if (fog_amplitude[pixel] > 0.0) begin
-          $fwrite(fd, "object %0d %0d fog %0.4f %0.4f\n", frame, pixel, fog_start,
-                  fog_amplitude[pixel]);
+          real depth = 0.0;
+          while (depth < FOG_TRUTH_LENGTHS * fog_length) begin
+            real share = $exp(-depth / fog_length) - $exp(-(depth + FOG_SLICE_BINS) / fog_length);
+            $fwrite(fd, "object %0d %0d fog %0.4f %0.4f\n", frame, pixel,
+                    fog_start + depth + FOG_SLICE_BINS / 2.0, fog_amplitude[pixel] * share);
+            depth += FOG_SLICE_BINS;
+          end
         end
         for (int index = 0; index < rain[pixel].size(); index++) begin
           kl_raindrop_t drop = rain[pixel][index];
@@ -245,7 +260,11 @@ package kl_tb_pkg;
         kl_raindrop_t drop = scene.rain[pixel][index];
         if (shot_index >= drop.first_shot && shot_index <= drop.last_shot) begin
           count = rng.poisson(drop.amplitude);
-          repeat (count) add_photon(spads, drop.bin + pulse_sigma_ns * rng.normal());
+          repeat (count) begin
+            time_ns = drop.bin + pulse_sigma_ns * rng.normal();
+            if (drop.spread > 0.0) time_ns += drop.spread * rng.normal();
+            add_photon(spads, time_ns);
+          end
         end
       end
 
@@ -617,15 +636,33 @@ package kl_tb_pkg;
     pure virtual function void beat(longint unsigned edge_index, logic [63:0] data, bit last);
   endclass
 
+  // Fields of one received record that directed tests look at
+  typedef struct {
+    int frame;
+    int pixel;
+    int echoes;
+    bit overflow;
+    int suppressed;
+    bit overrun;
+    bit no_prev;
+    int ambient;
+    int bin[SLOTS];
+    int width[SLOTS];
+    int echo_class[SLOTS];
+    bit protect[SLOTS];
+  } kl_record_seen_t;
+
   // Record stream: five beats a record, sixteen records a frame, pixels in order
   class kl_record_checker extends kl_beat_checker;
-    int unsigned            beats               = 0;
-    int unsigned            records             = 0;
-    int unsigned            frames              = 0;
-    int                     echoes              = 0;
-    bit                     overrun             = 0;
-    logic            [19:0] previous_range      = '0;
-    longint unsigned        frame_done_edge[$];
+    int unsigned                  beats               = 0;
+    int unsigned                  records             = 0;
+    int unsigned                  frames              = 0;
+    int                           echoes              = 0;
+    bit                           overrun             = 0;
+    logic                  [19:0] previous_range      = '0;
+    longint unsigned              frame_done_edge[$];
+    kl_record_seen_t              seen           [$];
+    local kl_record_seen_t        current;
 
     virtual function void beat(longint unsigned edge_index, logic [63:0] data, bit last);
       int index = beats % RECORD_BEATS;
@@ -654,8 +691,19 @@ package kl_tb_pkg;
         if (data[63:61] != 0) begin
           report_error($sformatf("status beat at edge %0d has reserved bits set", edge_index));
         end
-        echoes  = int'(data[ST_ECHOES_LSB+:3]);
+        echoes = int'(data[ST_ECHOES_LSB+:3]);
         overrun = data[ST_OVERRUN_BIT];
+        current = '{
+            frame: int'(data[ST_FRAME_LSB+:FRAME_W]),
+            pixel: pixel,
+            echoes: echoes,
+            overflow: data[ST_OVERFLOW_BIT],
+            suppressed: int'(data[ST_SUPPRESSED_LSB+:4]),
+            overrun: overrun,
+            no_prev: data[ST_NO_PREV_BIT],
+            ambient: int'(data[ST_AMBIENT_LSB+:AMBIENT_W]),
+            default: 0
+        };
         if (echoes > SLOTS) begin
           report_error($sformatf("status beat at edge %0d gives %0d echoes", edge_index, echoes));
         end
@@ -686,8 +734,13 @@ package kl_tb_pkg;
           report_error($sformatf("echo slots at edge %0d are not in ascending range", edge_index));
         end
         if (filled) previous_range = data[EC_RANGE_LSB+:RANGE_W];
+        current.bin[slot] = int'(data[EC_BIN_LSB+:BIN_W]);
+        current.width[slot] = int'(data[EC_WIDTH_LSB+:MEAS_W]);
+        current.echo_class[slot] = int'(data[EC_CLASS_LSB+:2]);
+        current.protect[slot] = data[EC_PROTECT_BIT];
       end
       if (index == RECORD_BEATS - 1) begin
+        seen.push_back(current);
         records++;
         if (records % LANES == 0) begin
           frames++;
