@@ -327,14 +327,19 @@ For bin *i* with raw count h (12 bits):
 
 * N = span × ``SPAD_COUNT``, 16 bits (span saturated at 4,095).
 * S = sum of h(j) for j < i, 23 bits. D = N - S, signed.
-* If D < ``PILEUP_DMIN`` (signed compare, ``PILEUP_DMIN`` unsigned), the pixel is cut off from this bin
-  on: c = 0, the pile-up flag is set, and the block of the first such bin and every later block are left
-  out of the noise floor. Because S only grows, the cut-off holds for the rest of the pixel.
+* The pixel is cut off from the first bin *u* at which D < ``PILEUP_DMIN`` (signed compare,
+  ``PILEUP_DMIN`` unsigned), or h > 0 and D <= h. From *u* on, c = 0 and the pile-up flag is set.
+  Because S only grows, the cut-off holds for the rest of the pixel.
 * Otherwise, if h = 0, c = 0.
-* Otherwise, if D <= h, c = 0xFFFFF and the pile-up flag is set.
 * Otherwise c is computed as below.
 
-The reciprocal of D (1 <= D < 2^24 here): p = floor(log2 D). m = (D << 16) >> p, so 2^16 <= m < 2^17.
+Each bin also gets a gain code g, which tells pass 2 how much the correction has amplified the counts
+there, so that its noise tests scale with it. g = min((N × X1 + 2^(p+13)) >> (p + 14), 255), the
+ratio N/D in UQ6.2 rounded to nearest, for every bin before the cut-off (h = 0 included), and g = 255
+from the cut-off on. D is at least 1 before the cut-off unless N = 0, which only a span of 0 or a
+``PILEUP_DMIN`` of 0 allows, and then g = 0.
+
+The reciprocal of D (1 <= D < 2^16 here): p = floor(log2 D). m = (D << 16) >> p, so 2^16 <= m < 2^17.
 s = (m >> 10) & 63. X0 = SEED[s], where SEED[s] = (2^24 // (129 + 2s) + 1) >> 1 (integer division).
 E = 2^17 - ((m × X0) >> 16). X1 = (X0 × E) >> 16.
 
@@ -347,18 +352,26 @@ LN[64] = round(ln(4096) × 2^20) = 8,721,810, where round is to nearest, ties up
 The correction: c = min((N × L) >> 16, 0xFFFFF). c is UQ16.4 in count units. The ratio and the log keep
 24 fraction bits because N reaches 65,535: with fewer, a single count in an early bin would vanish.
 
-With ``PILEUP_EN`` = 0, c = h × 16 for every bin and nothing is cut off or clamped.
+With ``PILEUP_EN`` = 0, c = h × 16 and g = 4 for every bin, and nothing is cut off.
+
+Pass 1 writes c into bits [19:0] and g into bits [27:20] of the bin's working buffer word.
 
 Pass 1: noise floor and threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Block *k* (0 to 31) holds bins 64k to 64k + 63. Its sum is the sum of c over the block, and its mean is
 sum >> 6 (UQ16.4). A block is in window when 64k + 63 >= ``BLANK_END`` and 64k <= ``RANGE_LIMIT``, and it
-is not cut off. With *n* blocks in window, the floor F is the value at index floor(n/4) of their means
+lies before the cut-off. The block that holds the cut-off bin *u* is also used when at least one of its
+bins precedes *u*: with j = u - 64k such bins (1 to 63), its mean is (sum × RECIP[j]) >> 16, where
+RECIP[j] = 2^16 // j. In full sun the cut-off can come in block 0, and this partial block then still
+gives the floor. With *n* blocks in window, the floor F is the value at index floor(n/4) of their means
 sorted in ascending order (index 8 for all 32), or 0 when n = 0.
 
 The noise term is Q = floor(sqrt(16 × max(F, ``NOISE_MIN``))), the square root of the noise level in
-UQ.4.
+UQ.4. Pass 2 scales it at each candidate by the gain code of the candidate's bin:
+Qg = (Q × SQRT_GAIN[g(i)]) >> 4, where SQRT_GAIN[g] = round(8 × sqrt(g)) (ties up), so SQRT_GAIN[4] =
+16 leaves Q as it is. A corrected count carries the noise of the raw count times the square root of
+N/D, and without this a single late photon near the cut-off passes every noise test.
 
 The threshold is T = F + max((``THR_K`` × Q) >> 4, ``MIN_HEIGHT``). ``THR_K`` is UQ4.4 and
 ``MIN_HEIGHT`` UQ16.4.
@@ -381,7 +394,7 @@ The window is bins i - 32 to i + 32. On the left, *a* is the largest j in i-32 t
 or i - 33 if there is none. On the right, *z* is the smallest j in i+1 to i+32 with y(j) > y(i), or i + 33
 if there is none. The side minima are min y(j) for a < j < i and for i < j < z. The baseline b is the
 larger of the two. The prominence is P = y(i) - b. The maximum is a candidate when 16 P >= ``PROM_K``
-× Q (``PROM_K`` UQ4.4).
+× Qg (``PROM_K`` UQ4.4).
 
 Pass 2: measurements
 ~~~~~~~~~~~~~~~~~~~~
@@ -411,8 +424,9 @@ Pass 2: class and protection
      - otherwise
 
 ``HARD_RATIO`` and ``SOFT_RATIO`` are UQ4.4. A candidate is protected when width <= ``HARD_WIDTH`` and
-y(i) > F and 16 × (y(i) - F) > ``KEEP_K`` × Q. Since Q is taken from max(F, ``NOISE_MIN``), a dark
-scene does not make every narrow return protected. A protected candidate is never suppressed.
+y(i) > F and 16 × (y(i) - F) > ``KEEP_K`` × Qg. Since Q is taken from max(F, ``NOISE_MIN``), a dark
+scene does not make every narrow return protected, and since Qg grows with the gain, neither does the
+tail of a piled-up histogram. A protected candidate is never suppressed.
 
 Pass 2: candidate list
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -507,7 +521,7 @@ Status beat (beat 0):
      - the lane was masked as hot
    * - 54
      - PILEUP
-     - a bin was clamped or the pixel was cut off
+     - the pixel was cut off
    * - 55, 56, 57
      - REPEAT, SKIP, ID_ERROR
      - shot-ID flags of the frame

@@ -15,11 +15,9 @@ def corrected(h, n, prm, pileup_en):
     s = np.concatenate(([0.0], np.cumsum(h)[:-1]))
     d = n - s
     c = np.zeros(BINS)
-    cut = np.nonzero(d < prm.pileup_dmin)[0]
+    cut = np.nonzero((d < prm.pileup_dmin) | ((h > 0) & (d <= h)))[0]
     live = np.arange(BINS) < (cut[0] if cut.size else BINS)
-    clamp = live & (h > 0) & (d <= h)
-    calc = live & (h > 0) & (d > h)
-    c[clamp] = C_MAX / 16.0
+    calc = live & (h > 0)
     c[calc] = -n * np.log1p(-h[calc] / d[calc])
     return c
 

@@ -120,6 +120,11 @@ LN = [round_half_up(-math.log(1.0 - k / 64.0) * 1048576.0) for k in range(64)]
 LN.append(round_half_up(math.log(4096.0) * 1048576.0))
 
 RATIO_MAX = (1 << 24) - 1
+GAIN_MAX = 255
+GAIN_UNITY = 4
+PARTIAL_MIN = 1
+RECIP = [0] + [(1 << 16) // j for j in range(1, 64)]
+SQRT_GAIN = [round_half_up(8.0 * math.sqrt(g)) for g in range(256)]
 FRAC_MASK = (1 << 18) - 1
 SEED_NP = np.array(SEED, dtype=np.int64)
 LN_NP = np.array(LN, dtype=np.int64)
@@ -593,47 +598,51 @@ class PixelResult:
 
 
 def pass1_correct(h, n, prm, pileup_en):
-    """Return (c, pileup flag, first cut-off bin or BINS)."""
+    """Return (c, gain codes, pileup flag, first cut-off bin or BINS)."""
     h = np.asarray(h, dtype=np.int64)
     if not pileup_en:
-        return h * 16, 0, BINS
+        return h * 16, np.full(BINS, GAIN_UNITY, dtype=np.int64), 0, BINS
     s = np.concatenate(([0], np.cumsum(h)[:-1]))
     d = n - s
-    cut = d < prm.pileup_dmin
+    cut = (d < prm.pileup_dmin) | ((h > 0) & (d <= h))
     cut_bin = int(np.argmax(cut)) if cut.any() else BINS
     live = np.arange(BINS) < cut_bin
     c = np.zeros(BINS, dtype=np.int64)
-    clamp = live & (h > 0) & (d <= h)
-    calc = live & (h > 0) & (d > h)
-    c[clamp] = C_MAX
-    if calc.any():
-        dc = d[calc]
-        hc = h[calc]
-        p = np.frexp(dc.astype(np.float64))[1].astype(np.int64) - 1
-        m = (dc << 16) >> p
+    gain = np.full(BINS, GAIN_MAX, dtype=np.int64)
+    if live.any():
+        dl = d[live]
+        p = np.frexp(dl.astype(np.float64))[1].astype(np.int64) - 1
+        m = (dl << 16) >> p
         s_index = (m >> 10) & 63
         x0 = SEED_NP[s_index]
         e = (1 << 17) - ((m * x0) >> 16)
         x1 = (x0 * e) >> 16
-        r = np.minimum(((hc * x1) << 8) >> p, RATIO_MAX)
+        gain[live] = np.minimum((n * x1 + (1 << (p + 13))) >> (p + 14), GAIN_MAX)
+        hl = h[live]
+        r = np.minimum(((hl * x1) << 8) >> p, RATIO_MAX)
         t = r >> 18
         f = r & FRAC_MASK
         ln_value = LN_NP[t] + (((LN_NP[t + 1] - LN_NP[t]) * f) >> 18)
-        c[calc] = np.minimum((n * ln_value) >> 16, C_MAX)
-    pileup = int(bool(clamp.any()) or cut_bin < BINS)
-    return c, pileup, cut_bin
+        cl = np.minimum((n * ln_value) >> 16, C_MAX)
+        c[live] = np.where(hl > 0, cl, 0)
+    pileup = int(cut_bin < BINS)
+    return c, gain, pileup, cut_bin
 
 
 def noise_floor(c, prm, cut_bin):
     sums = c.reshape(BLOCKS, BLOCK_BINS).sum(axis=1)
     means = sums >> 6
     cut_block = cut_bin // BLOCK_BINS
+    partial = cut_bin - BLOCK_BINS * cut_block
     selected = []
     for k in range(BLOCKS):
         first = BLOCK_BINS * k
-        if first + BLOCK_BINS - 1 >= prm.blank_end and first <= prm.range_limit \
-                and k < cut_block:
+        if not (first + BLOCK_BINS - 1 >= prm.blank_end and first <= prm.range_limit):
+            continue
+        if k < cut_block:
             selected.append(int(means[k]))
+        elif k == cut_block and partial >= PARTIAL_MIN:
+            selected.append((int(sums[k]) * RECIP[partial]) >> 16)
     if not selected:
         return 0
     selected.sort()
@@ -648,7 +657,7 @@ def filter_y(c, prm):
     return np.minimum(total >> prm.shift, Y_MAX)
 
 
-def measure(y, i, floor, noise, prm):
+def measure(y, i, floor, noise, prm, gain_code=GAIN_UNITY):
     """Candidate at local maximum i, or None when the prominence test fails."""
     def yv(j):
         return int(y[j]) if 0 <= j < BINS else 0
@@ -669,6 +678,7 @@ def measure(y, i, floor, noise, prm):
     right_min = min(yv(j) for j in range(i + 1, z))
     base = max(left_min, right_min)
     prom = peak - base
+    noise = (noise * SQRT_GAIN[gain_code]) >> 4
     if 16 * prom < prm.prom_k * noise:
         return None
 
@@ -721,7 +731,7 @@ def range_of(i, frac, prm):
 
 def process_pixel(h, span, prm, pileup_en):
     n = (min(span, SPAN_MAX) * prm.spad_count) & 0xFFFF
-    c, pileup, cut_bin = pass1_correct(h, n, prm, pileup_en)
+    c, gain, pileup, cut_bin = pass1_correct(h, n, prm, pileup_en)
     floor = noise_floor(c, prm, cut_bin)
     noise = isqrt(16 * max(floor, prm.noise_min))
     threshold = floor + max((prm.thr_k * noise) >> 4, prm.min_height)
@@ -731,7 +741,7 @@ def process_pixel(h, span, prm, pileup_en):
     maxima = np.nonzero((left < y) & (y >= right) & (y >= threshold))[0]
     cands = []
     for i in maxima:
-        cand = measure(y, int(i), floor, noise, prm)
+        cand = measure(y, int(i), floor, noise, prm, int(gain[i]))
         if cand is not None:
             cands.append(cand)
     cands.sort(key=Candidate.key)

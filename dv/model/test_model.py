@@ -56,7 +56,7 @@ def test_coates_value():
     prm = km.Params()
     h = np.zeros(km.BINS, dtype=np.int64)
     h[10] = 16
-    c, pileup, cut = km.pass1_correct(h, 64, prm, 1)
+    c, _, pileup, cut = km.pass1_correct(h, 64, prm, 1)
     assert c[10] == 294 and pileup == 0 and cut == km.BINS
     assert c.sum() == 294
     # float value 64 * -ln(0.75) * 16 = 294.6
@@ -84,15 +84,12 @@ def scalar_pass1(h, n, dmin):
     flag = 0
     for count in h:
         d = n - s
-        if cut or d < dmin:
+        if cut or d < dmin or (count > 0 and d <= count):
             cut = True
             flag = 1
             c.append(0)
         elif count == 0:
             c.append(0)
-        elif d <= count:
-            c.append(0xFFFFF)
-            flag = 1
         else:
             c.append(km.coates_scalar(int(count), int(d), n))
         s += int(count)
@@ -104,9 +101,26 @@ def test_pass1_matches_scalar():
     for n, dmin, rate in ((64, 8, 0.02), (1024, 8, 0.3), (6400, 0, 2.0), (65520, 100, 40.0),
                           (16, 0, 0.01)):
         h = np.minimum(rng.poisson(rate, km.BINS), 4095)
-        c, flag, _ = km.pass1_correct(h, n, km.Params(pileup_dmin=dmin), 1)
+        c, _, flag, _ = km.pass1_correct(h, n, km.Params(pileup_dmin=dmin), 1)
         expected, expected_flag = scalar_pass1(h, n, dmin)
         assert c.tolist() == expected and flag == expected_flag, (n, dmin)
+
+
+def test_gain_codes():
+    h = np.zeros(km.BINS, dtype=np.int64)
+    h[0] = 48
+    h[1] = 8
+    # N = 64: bin 0 has D = 64, gain 1.0 (g = 4); bin 1 has D = 16, gain 4.0 (g = 16);
+    # from bin 2 on D = 8, gain 8.0 (g = 32), and with PILEUP_DMIN = 9 bin 2 is cut off
+    _, gain, flag, cut = km.pass1_correct(h, 64, km.Params(pileup_dmin=9), 1)
+    assert gain[0] == 4 and gain[1] == 16 and cut == 2 and flag == 1
+    assert gain[2] == 255 and gain[2047] == 255
+    _, gain, _, cut = km.pass1_correct(h, 64, km.Params(pileup_dmin=8), 1)
+    assert cut == km.BINS and gain[2] == 32 and gain[2047] == 32
+    _, gain, _, _ = km.pass1_correct(h, 64, km.Params(), 0)
+    assert (gain == 4).all()
+    assert km.SQRT_GAIN[4] == 16 and km.SQRT_GAIN[16] == 32 and km.SQRT_GAIN[255] == 128
+    assert km.RECIP[1] == 65536 and km.RECIP[8] == 8192 and km.RECIP[60] == 1092
 
 
 def test_coates_accuracy():
@@ -126,25 +140,23 @@ def test_coates_accuracy():
     assert worst < 0.006, worst
 
 
-def test_pileup_clamp_and_cutoff():
+def test_pileup_cutoff():
     prm = km.Params(pileup_dmin=2)
     h = np.zeros(km.BINS, dtype=np.int64)
     # N = 64: bin 100 takes 30 (D = 64), bin 101 takes 30 (D = 34, 30 < 34),
-    # bin 102 takes 4 (D = 4 <= 4, clamp), from bin 103 D = 0 < 2, cut off
+    # bin 102 takes 4 with D = 4 <= 4, so the pixel is cut off from bin 102
     h[100] = 30
     h[101] = 30
     h[102] = 4
     h[200] = 1
     h[300] = 5
-    c, pileup, cut = km.pass1_correct(h, 64, prm, 1)
-    assert pileup == 1
-    assert c[102] == km.C_MAX
-    # the cut-off starts at the first bin with D < 2, which is bin 103 (D = 0)
-    assert cut == 103
-    assert c[200] == 0 and c[300] == 0
+    c, gain, pileup, cut = km.pass1_correct(h, 64, prm, 1)
+    assert pileup == 1 and cut == 102
+    assert c[102] == 0 and c[200] == 0 and c[300] == 0
+    assert gain[102] == 255 and gain[101] == 8
     assert c[100] > 0 and c[101] > c[100]
     # without pile-up correction c = 16 h, nothing cut
-    c0, pileup0, cut0 = km.pass1_correct(h, 64, prm, 0)
+    c0, _, pileup0, cut0 = km.pass1_correct(h, 64, prm, 0)
     assert pileup0 == 0 and cut0 == km.BINS and c0[300] == 80 and c0[102] == 64
 
 
@@ -163,8 +175,13 @@ def test_floor_rank():
     # RANGE_LIMIT = 640 keeps blocks 0 to 10 (64 * 10 = 640), n = 11, index 2: block 8
     prm3 = km.Params(range_limit=640)
     assert km.noise_floor(c, prm3, km.BINS) == 100 + 23 * 16
-    # a cut-off at bin 700 leaves out block 10 and later: blocks 0..9, index 2: block 7
-    assert km.noise_floor(c, prm, 700) == 100 + 24 * 16
+    # a cut-off at bin 640 leaves out block 10 (no bin before the cut-off) and later:
+    # blocks 0..9, index 2: block 7
+    assert km.noise_floor(c, prm, 640) == 100 + 24 * 16
+    # at bin 700, 60 bins of block 10 precede the cut-off, so it joins with mean
+    # 64 * 436 * RECIP[60] >> 16 = 27904 * 1092 >> 16 = 464; ascending 452 (block 9),
+    # 464 (block 10), 468 (block 8): index 2 of 11 is block 8
+    assert km.noise_floor(c, prm, 700) == 100 + 23 * 16
     # no block in window
     assert km.noise_floor(c, prm, 0) == 0
     # mean is the block sum >> 6

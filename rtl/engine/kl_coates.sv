@@ -1,8 +1,10 @@
-// Coates pile-up correction, one bin per cycle
+// Coates pile-up correction and gain code, one bin per cycle
 // We compute c = -N ln(1 - h/D) with D = N - S in the fixed-point steps of the specification: a
 // table seed for 1/D refined by one Newton-Raphson step, the ratio h/D, and a 64-step log table
-// with linear interpolation. A high stall freezes every stage, so a bin enters, and a result
-// leaves, in a cycle where its valid is high and stall is low. Without PILEUP_EN, c = 16h.
+// with linear interpolation. The same reciprocal gives the gain code N/D for pass 2. A cut-off is
+// flagged per bin only, so the caller holds it for the rest of the pixel. A high stall freezes
+// every stage, so a bin enters, and a result leaves, in a cycle where its valid is high and stall
+// is low. Without PILEUP_EN, c = 16h and the gain code is 4.
 module kl_coates
   import kl_pkg::*;
   import kl_coates_tables_pkg::*;
@@ -25,7 +27,7 @@ module kl_coates
     input  logic [ TAG_W-1:0] in_tag,
     output logic              out_valid,
     output logic [   C_W-1:0] out_value,
-    output logic              out_clamp,
+    output logic [GAIN_W-1:0] out_gain,
     output logic              out_cutoff,
     output logic [ TAG_W-1:0] out_tag
 );
@@ -46,6 +48,11 @@ module kl_coates
   localparam int L_W = 24;  // log, UQ4.20
   localparam int CORR_W = N_W + L_W;
   localparam int CORR_SHIFT = 16;  // UQ4.20 times N down to UQ16.4
+  localparam int GAIN_PRODUCT_W = N_W + X1_W;
+  localparam int GAIN_SHIFT = 13;  // N X1 >> (p + 13) is N/D with three fraction bits
+  localparam int GAIN_SCALED_W = GAIN_PRODUCT_W - GAIN_SHIFT;
+  localparam logic [GAIN_W-1:0] GAIN_MAX = '1;
+  localparam logic [GAIN_W-1:0] GAIN_UNITY = GAIN_W'(4);
 
   typedef logic [LN_W-1:0] ln_row_t[2**T_W];
   typedef logic [STEP_W-1:0] ln_step_row_t[2**T_W];
@@ -76,7 +83,6 @@ module kl_coates
       logic [TAG_W-1:0] tag;
       logic [N_W-1:0]   shots;
       logic             compute;
-      logic             clamp;
       logic             cutoff;
     } side_t;
 
@@ -95,6 +101,7 @@ module kl_coates
     logic                                cut;
     logic                                empty;
     logic                                full;
+    logic                                low;
     logic        [              P_W-1:0] log2_d;
     logic        [              N_W-1:0] diff2_q;
     logic        [              P_W-1:0] log2_q           [     2:7];
@@ -132,6 +139,13 @@ module kl_coates
     /* verilator lint_on UNUSEDSIGNAL */
     logic        [              L_W-1:0] log_q;
 
+    // Stages 7 to 13: gain code, rounded N X1 >> (p + 14)
+    logic        [   GAIN_PRODUCT_W-1:0] gain_full_q;
+    logic        [    GAIN_SCALED_W-1:0] gain_scaled_q;
+    logic        [    GAIN_SCALED_W-1:0] gain_half;
+    logic        [           GAIN_W-1:0] gain_q           [    9:12];
+    logic        [           GAIN_W-1:0] gain_out_q;
+
     // Stages 12 and 13: scale by N and clamp
     /* verilator lint_off UNUSEDSIGNAL */
     logic        [           CORR_W-1:0] corr_q;
@@ -153,8 +167,7 @@ module kl_coates
       if (advance) begin
         side_q[2].tag     <= tag1_q;
         side_q[2].shots   <= shots1_q;
-        side_q[2].compute <= !cut && !empty && !full;
-        side_q[2].clamp   <= !cut && !empty && full;
+        side_q[2].compute <= !cut && !empty;
         side_q[2].cutoff  <= cut;
         for (int stage = 3; stage <= STAGES; stage++) begin
           side_q[stage] <= side_q[stage-1];
@@ -173,10 +186,11 @@ module kl_coates
       end
     end
 
-    // Stage 2
-    assign cut   = diff_q < $signed({{(D_W - DMIN_W) {1'b0}}, dmin_q});
+    // Stage 2: cut off below PILEUP_DMIN, or where the bin would take all of D
+    assign low   = diff_q < $signed({{(D_W - DMIN_W) {1'b0}}, dmin_q});
     assign empty = count1_q == '0;
     assign full  = diff_q <= $signed({{(D_W - CNT_W) {1'b0}}, count1_q});
+    assign cut   = low || (!empty && full);
 
     always_comb begin
       log2_d = '0;
@@ -240,10 +254,11 @@ module kl_coates
       end
     end
 
-    // Stage 7: h X1
+    // Stage 7: h X1 and N X1
     always_ff @(posedge clk) begin
       if (advance) begin
         ratio_full_q <= count_q[6] * recip_q;
+        gain_full_q  <= side_q[6].shots * recip_q;
         log2_q[7]    <= log2_q[6];
       end
     end
@@ -254,6 +269,20 @@ module kl_coates
     always_ff @(posedge clk) begin
       if (advance) begin
         ratio_q <= (ratio_shift[RATIO_W+RATIO_PAD-1:R_W] != '0) ? '1 : ratio_shift[R_W-1:0];
+      end
+    end
+
+    // Stages 8 and 9: gain code. Shifting by p + 13 first and rounding the last bit away equals
+    // adding 2^(p + 13) before the shift by p + 14.
+    assign gain_half = GAIN_SCALED_W'(((GAIN_SCALED_W + 1)'(gain_scaled_q) + 1'b1) >> 1);
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        gain_scaled_q <= GAIN_SCALED_W'(gain_full_q >> GAIN_SHIFT) >> log2_q[7];
+        gain_q[9] <= (gain_half[GAIN_SCALED_W-1:GAIN_W] != '0) ? GAIN_MAX : gain_half[GAIN_W-1:0];
+        for (int stage = 10; stage <= 12; stage++) begin
+          gain_q[stage] <= gain_q[stage-1];
+        end
       end
     end
 
@@ -295,21 +324,22 @@ module kl_coates
       end
     end
 
-    // Stage 13: c = min(N L >> 16, 0xFFFFF), or the bypass value
+    // Stage 13: c = min(N L >> 16, 0xFFFFF), or zero, and the gain code of a cut-off bin
     always_ff @(posedge clk) begin
       if (advance) begin
         if (side_q[12].compute) begin
           value_q <= (corr_q[CORR_W-1:C_W+CORR_SHIFT] != '0) ? C_MAX
               : corr_q[C_W+CORR_SHIFT-1:CORR_SHIFT];
         end else begin
-          value_q <= side_q[12].clamp ? C_MAX : '0;
+          value_q <= '0;
         end
+        gain_out_q <= side_q[12].cutoff ? GAIN_MAX : gain_q[12];
       end
     end
 
     assign out_valid  = valid_q[STAGES];
     assign out_value  = value_q;
-    assign out_clamp  = side_q[STAGES].clamp;
+    assign out_gain   = gain_out_q;
     assign out_cutoff = side_q[STAGES].cutoff;
     assign out_tag    = side_q[STAGES].tag;
 
@@ -336,7 +366,7 @@ module kl_coates
 
     assign out_valid  = valid_q;
     assign out_value  = value_q;
-    assign out_clamp  = 1'b0;
+    assign out_gain   = GAIN_UNITY;
     assign out_cutoff = 1'b0;
     assign out_tag    = tag_q;
 

@@ -5,10 +5,13 @@
 // further on, so a maximum carries only its own results down the pipeline and a new one can start
 // every cycle. The stages find the nearest higher level on each side, take the side minima in min
 // trees, test the prominence over the higher minimum, and measure width, rise and area at half
-// prominence, the area from two taps of a line of running sums. A maximum leaves with its class,
-// protection and the terms of its sub-bin offset.
+// prominence, the area from two taps of a line of running sums. The noise term of the prominence
+// and keep tests is scaled by the square root of the gain code of the maximum's bin, which rides
+// along the line next to its level. A maximum leaves with its class, protection and the terms of
+// its sub-bin offset.
 module kl_echo_detect
   import kl_pkg::*;
+  import kl_coates_tables_pkg::*;
 (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -17,13 +20,15 @@ module kl_echo_detect
     input  logic     [       7:0]              hard_ratio,
     input  logic     [       7:0]              soft_ratio,
     input  logic     [ BIN_W-1:0]              near_bin,
+    input  logic     [       7:0]              prom_k,
+    input  logic     [       7:0]              keep_k,
     input  logic     [       1:0][    Y_W-1:0] threshold,
     input  logic     [       1:0][FLOOR_W-1:0] floor_level,
-    input  logic     [       1:0][ SQRT_W+7:0] prom_level,
-    input  logic     [       1:0][ SQRT_W+7:0] keep_level,
+    input  logic     [       1:0][ SQRT_W-1:0] noise,
     input  logic                               in_valid,
     input  logic                               in_last,
     input  logic                               in_ctx,
+    input  logic     [GAIN_W-1:0]              in_gain,
     input  logic     [   Y_W-1:0]              in_level,
     output logic                               cand_valid,
     output kl_cand_t                           cand,
@@ -38,11 +43,17 @@ module kl_echo_detect
   localparam int RATIO_W = Y_W + 8;
   localparam int DIST_W = $clog2(HALF + 2);
   localparam int EXTENT_W = DIST_W + 1;
+  localparam int GAIN_SHIFT = 4;  // SQRT_GAIN is 8 sqrt(g) and g is UQ6.2, so unity is 16
+  localparam int NOISE_GAIN_W = SQRT_W + SQRT_GAIN_W - GAIN_SHIFT;
+  localparam int LIMIT_W = NOISE_GAIN_W + 8;
 
   // Pipeline stages, numbered by how far the window has moved on since the centre
   localparam int STAGE_PEAK = 0;
   localparam int STAGE_MIN = 1;
+  localparam int STAGE_SCALE = 1;
   localparam int STAGE_OFFSET = 2;
+  localparam int STAGE_LIMIT = 2;
+  localparam int STAGE_KEEP = 3;
   localparam int STAGE_BASE = 6;
   localparam int STAGE_HALF = 7;
   localparam int STAGE_PROBE = 8;
@@ -56,23 +67,28 @@ module kl_echo_detect
 
   // Fields that ride along with a maximum, each filled in by the stage that computes it
   typedef struct packed {
-    logic                   ctx;
-    logic [BIN_W-1:0]       bin;
-    logic [Y_W-1:0]         peak;
-    logic [Y_W-1:0]         num;
-    logic                   num_negative;
-    logic [Y_W:0]           den_half;
-    logic                   above_floor;
-    logic                   keep_ok;
-    logic [LEVEL_W-1:0]     base;
-    logic [RATIO_W-1:0]     hard_product;
-    logic [RATIO_W-1:0]     soft_product;
-    logic [INTENSITY_W-1:0] intensity;
-    logic [DIST_W-1:0]      rise;
-    logic [EXTENT_W-1:0]    span;
-    logic [MEAS_W-1:0]      width;
-    logic                   narrow;
-    logic                   protect;
+    logic                    ctx;
+    logic [BIN_W-1:0]        bin;
+    logic [Y_W-1:0]          peak;
+    logic [Y_W-1:0]          num;
+    logic                    num_negative;
+    logic [Y_W:0]            den_half;
+    logic [SQRT_GAIN_W-1:0]  root_gain;
+    logic [NOISE_GAIN_W-1:0] noise_gain;
+    logic [LIMIT_W-1:0]      prom_limit;
+    logic [LIMIT_W-1:0]      keep_limit;
+    logic [Y_W-1:0]          floor_gap;
+    logic                    above_floor;
+    logic                    keep_ok;
+    logic [LEVEL_W-1:0]      base;
+    logic [RATIO_W-1:0]      hard_product;
+    logic [RATIO_W-1:0]      soft_product;
+    logic [INTENSITY_W-1:0]  intensity;
+    logic [DIST_W-1:0]       rise;
+    logic [EXTENT_W-1:0]     span;
+    logic [MEAS_W-1:0]       width;
+    logic                    narrow;
+    logic                    protect;
   } carry_t;
 
   typedef struct packed {
@@ -101,6 +117,7 @@ module kl_echo_detect
   logic [LEVEL_W-1:0] level_line[LINE];
   logic [AREA_W-1:0] sum_line[SUM_LINE];
   slot_t tag_line[HALF+1];
+  logic [GAIN_W-1:0] gain_line[HALF+1];
   logic [BIN_W-1:0] centre_bin;
 
   // Stage results
@@ -127,6 +144,9 @@ module kl_echo_detect
   logic [LEVEL_W-1:0] min5_right;
   logic signed [Y_W:0] numerator;
   logic signed [Y_W:0] floor_gap;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SQRT_W+SQRT_GAIN_W-1:0] noise_product;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [Y_W:0] den_half;
   logic num_negative;
   logic [Y_W-1:0] num_magnitude;
@@ -170,6 +190,15 @@ module kl_echo_detect
         tag_line[pos] <= tag_line[pos-1];
       end
       centre_bin <= tag_line[HALF].valid ? centre_bin + 1'b1 : '0;
+    end
+  end
+
+  // Gain codes up to the centre. The line is not reset, and pass 2 fills it with zeros before the
+  // first pixel.
+  always_ff @(posedge clk) begin
+    gain_line[0] <= in_gain;
+    for (int pos = 1; pos <= HALF; pos++) begin
+      gain_line[pos] <= gain_line[pos-1];
     end
   end
 
@@ -260,7 +289,7 @@ module kl_echo_detect
   end
 
   // Stage 8: prominence test and half-level crossings
-  assign prom_ok = {prom, 4'b0} >= (Y_W + 4)'(prom_level[carry[STAGE_HALF].ctx]);
+  assign prom_ok = {prom, 4'b0} >= (Y_W + 4)'(carry[STAGE_HALF].prom_limit);
 
   always_ff @(posedge clk) begin
     for (int distance = 1; distance <= HALF; distance++) begin
@@ -317,22 +346,31 @@ module kl_echo_detect
   // Carried fields, each overwritten at the stage that computes it
   assign num_negative  = numerator[Y_W];
   assign num_magnitude = num_negative ? Y_W'(-numerator) : Y_W'(numerator);
+  assign noise_product = noise[carry[STAGE_PEAK].ctx] * carry[STAGE_PEAK].root_gain;
 
   always_ff @(posedge clk) begin
     carry[STAGE_PEAK] <= '0;
     carry[STAGE_PEAK].ctx <= tag_line[HALF].ctx;
     carry[STAGE_PEAK].bin <= centre_bin;
     carry[STAGE_PEAK].peak <= level_line[HALF];
+    carry[STAGE_PEAK].root_gain <= SQRT_GAIN[gain_line[HALF]];
     for (int stage = STAGE_MIN; stage <= STAGE_NET; stage++) begin
       carry[stage] <= carry[stage-1];
     end
 
+    carry[STAGE_SCALE].noise_gain <= noise_product[GAIN_SHIFT+:NOISE_GAIN_W];
+
     carry[STAGE_OFFSET].num <= num_magnitude;
     carry[STAGE_OFFSET].num_negative <= num_negative;
     carry[STAGE_OFFSET].den_half <= den_half;
+    carry[STAGE_OFFSET].floor_gap <= floor_gap[Y_W-1:0];
     carry[STAGE_OFFSET].above_floor <= !floor_gap[Y_W] && floor_gap != '0;
-    carry[STAGE_OFFSET].keep_ok <= {floor_gap[Y_W-1:0], 4'b0}
-        > (Y_W + 4)'(keep_level[carry[STAGE_MIN].ctx]);
+
+    carry[STAGE_LIMIT].prom_limit <= prom_k * carry[STAGE_LIMIT-1].noise_gain;
+    carry[STAGE_LIMIT].keep_limit <= keep_k * carry[STAGE_LIMIT-1].noise_gain;
+
+    carry[STAGE_KEEP].keep_ok <= {carry[STAGE_KEEP-1].floor_gap, 4'b0}
+        > (Y_W + 4)'(carry[STAGE_KEEP-1].keep_limit);
 
     carry[STAGE_BASE].base <= (min5_left > min5_right) ? min5_left : min5_right;
 

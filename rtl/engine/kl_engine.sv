@@ -1,9 +1,11 @@
 // Pixel engine: pass 1, pass 2 and their two working buffers
 // Pass 1 fills one buffer while pass 2 reads the other. Each buffer has a single port, which pass 1
 // owns from the job until the hand-over and pass 2 from then until its release, so the port mux
-// only has to pick the writer when pass 1 addresses that buffer.
+// only has to pick the writer when pass 1 addresses that buffer. A buffer word holds the corrected
+// count in bits [19:0] and the gain code in bits [27:20].
 module kl_engine
   import kl_pkg::*;
+  import kl_coates_tables_pkg::GAIN_W;
 #(
     // Only the bound checker reads ENGINE
     /* verilator lint_off UNUSEDPARAM */
@@ -22,6 +24,7 @@ module kl_engine
 
   localparam int BUFFERS = 2;
   localparam int BUFFER_W = 32;
+  localparam int GAIN_LSB = C_W;
 
   kl_pass_if u_pass_if ();
 
@@ -29,6 +32,7 @@ module kl_engine
   logic                p1_wr_buffer;
   logic [   BIN_W-1:0] p1_wr_addr;
   logic [     C_W-1:0] p1_wr_data;
+  logic [  GAIN_W-1:0] p1_wr_gain;
 
   logic [ BUFFERS-1:0] ram_en;
   logic [ BUFFERS-1:0] ram_we;
@@ -52,7 +56,8 @@ module kl_engine
       .buf_wr_en    (p1_wr_en),
       .buf_wr_buffer(p1_wr_buffer),
       .buf_wr_addr  (p1_wr_addr),
-      .buf_wr_data  (p1_wr_data)
+      .buf_wr_data  (p1_wr_data),
+      .buf_wr_gain  (p1_wr_gain)
   );
 
   kl_pass2 u_pass2 (
@@ -64,7 +69,7 @@ module kl_engine
   );
 
   // Buffer ports
-  assign ram_wdata = BUFFER_W'(p1_wr_data);
+  assign ram_wdata = BUFFER_W'({p1_wr_gain, p1_wr_data});
 
   for (genvar index = 0; index < BUFFERS; index++) begin : g_buffer
     logic write;
@@ -99,5 +104,6 @@ module kl_engine
   end
 
   assign u_pass_if.rd_data = ram_rdata[rd_buffer_q][C_W-1:0];
+  assign u_pass_if.rd_gain = ram_rdata[rd_buffer_q][GAIN_LSB+:GAIN_W];
 
 endmodule

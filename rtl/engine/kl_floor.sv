@@ -1,10 +1,13 @@
 // Noise floor and detection threshold of one pixel
-// Corrected counts are summed over 32 blocks of 64 bins as they stream past. After the last bin we
-// rank the block means that are in window and not cut off, one block per cycle against all 32, and
-// take the one at index n/4 as the floor. Then come the square root of the noise level, the
-// threshold and the ambient level, all held from done until the next pixel's done.
+// Corrected counts are summed over 32 blocks of 64 bins as they stream past. A block before the
+// cut-off has mean sum/64, and the block that holds the cut-off has sum/j when its first j >= 8
+// bins precede it, taken with a table reciprocal. After the last bin we rank the means of the
+// blocks that are in window and used, one block per cycle against all 32, and take the one at index
+// n/4 as the floor. Then come the square root of the noise level, the threshold and the ambient
+// level, all held from done until the next pixel's done.
 module kl_floor
   import kl_pkg::*;
+  import kl_coates_tables_pkg::*;
 #(
     localparam int K_W = 8
 ) (
@@ -34,15 +37,40 @@ module kl_floor
   localparam logic [OFFSET_W-1:0] OFFSET_LAST = '1;
   localparam logic [BLOCK_W-1:0] BLOCK_LAST = '1;
   localparam logic [FLOOR_W-1:0] AMBIENT_MAX = FLOOR_W'((1 << AMBIENT_W) - 1);
+  localparam int RECIP_LOW_W = PARTIAL_RECIP_W / 2;  // the product is taken in two halves
+  localparam int RECIP_HIGH_W = PARTIAL_RECIP_W - RECIP_LOW_W;
+  localparam int HIGH_PRODUCT_W = BLOCK_SUM_W + RECIP_HIGH_W;
+  localparam int LOW_PRODUCT_W = BLOCK_SUM_W + RECIP_LOW_W;
+  localparam int MEAN_PRODUCT_W = BLOCK_SUM_W + PARTIAL_RECIP_W;
+  localparam int PARTIAL_SHIFT = 16;
 
   // Block sums
   logic                       block_first;
   logic [    BLOCK_SUM_W-1:0] block_sum_q;
   logic                       block_cut_q;
+  logic [       OFFSET_W-1:0] cut_offset_q;
   logic                       block_close_q;
   logic [        BLOCK_W-1:0] block_index_q;
+
+  // Block means
+  logic                       close_valid_q;
+  logic [        BLOCK_W-1:0] close_index_q;
+  logic [    BLOCK_SUM_W-1:0] close_sum_q;
+  logic [PARTIAL_RECIP_W-1:0] close_recip_q;
+  logic                       close_cut_q;
+  logic                       close_used_q;
+  logic                       mean_valid_q;
+  logic [        BLOCK_W-1:0] mean_index_q;
+  logic [        FLOOR_W-1:0] mean_full_q;
+  logic [ HIGH_PRODUCT_W-1:0] mean_high_q;
+  logic [  LOW_PRODUCT_W-1:0] mean_low_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ MEAN_PRODUCT_W-1:0] cut_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       mean_cut_q;
+  logic                       mean_used_q;
   logic [        FLOOR_W-1:0] mean_q         [BLOCKS];
-  logic [         BLOCKS-1:0] cut_q;
+  logic [         BLOCKS-1:0] used_q;
   logic [         BLOCKS-1:0] window_q;
 
   // Ranking
@@ -85,10 +113,14 @@ module kl_floor
   // Block accumulation
   assign block_first = in_bin[OFFSET_W-1:0] == '0;
 
+  // Offset of the first cut-off bin in the block
   always_ff @(posedge clk) begin
     if (in_valid) begin
       block_sum_q <= (block_first ? '0 : block_sum_q) + BLOCK_SUM_W'(in_value);
-      block_cut_q <= (block_first ? 1'b0 : block_cut_q) | in_cutoff;
+      if (block_first || !block_cut_q) begin
+        block_cut_q  <= in_cutoff;
+        cut_offset_q <= in_bin[OFFSET_W-1:0];
+      end
     end
   end
 
@@ -102,9 +134,41 @@ module kl_floor
 
   always_ff @(posedge clk) begin
     block_index_q <= in_bin[BIN_W-1:OFFSET_W];
+  end
+
+  // Block means: full blocks sum >> 6, the cut-off block (sum RECIP[j]) >> 16. The entries of RECIP
+  // below PARTIAL_MIN do not fit the operand, but such a block is left out anyway.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+      mean_valid_q  <= 1'b0;
+    end else begin
+      close_valid_q <= block_close_q;
+      mean_valid_q  <= close_valid_q;
+    end
+  end
+
+  assign cut_product = {mean_high_q, RECIP_LOW_W'(0)} + MEAN_PRODUCT_W'(mean_low_q);
+
+  always_ff @(posedge clk) begin
     if (block_close_q) begin
-      mean_q[block_index_q] <= block_sum_q[BLOCK_SUM_W-1:OFFSET_W];
-      cut_q[block_index_q]  <= block_cut_q;
+      close_index_q <= block_index_q;
+      close_sum_q   <= block_sum_q;
+      close_recip_q <= RECIP[cut_offset_q][PARTIAL_RECIP_W-1:0];
+      close_cut_q   <= block_cut_q;
+      close_used_q  <= !block_cut_q || cut_offset_q >= OFFSET_W'(PARTIAL_MIN);
+    end
+    if (close_valid_q) begin
+      mean_index_q <= close_index_q;
+      mean_full_q  <= close_sum_q[BLOCK_SUM_W-1:OFFSET_W];
+      mean_high_q  <= close_sum_q * close_recip_q[PARTIAL_RECIP_W-1:RECIP_LOW_W];
+      mean_low_q   <= close_sum_q * close_recip_q[RECIP_LOW_W-1:0];
+      mean_cut_q   <= close_cut_q;
+      mean_used_q  <= close_used_q;
+    end
+    if (mean_valid_q) begin
+      mean_q[mean_index_q] <= mean_cut_q ? cut_product[PARTIAL_SHIFT+:FLOOR_W] : mean_full_q;
+      used_q[mean_index_q] <= mean_used_q;
     end
   end
 
@@ -117,7 +181,7 @@ module kl_floor
   end
 
   // Rank set-up: in-window blocks and the index of the floor among them
-  assign member = window_q & ~cut_q;
+  assign member = window_q & used_q;
 
   always_comb begin
     member_count = '0;
@@ -132,7 +196,7 @@ module kl_floor
       ranking_q    <= 1'b0;
       rank_index_q <= '0;
     end else begin
-      rank_setup_q <= block_close_q && block_index_q == BLOCK_LAST;
+      rank_setup_q <= mean_valid_q && mean_index_q == BLOCK_LAST;
       if (rank_setup_q) begin
         ranking_q    <= 1'b1;
         rank_index_q <= '0;

@@ -1,25 +1,27 @@
 // Pass 1 of a pixel engine: read and clear, pile-up correction, noise floor and threshold
-// A job is taken once a working buffer is free. We request one bank word every four cycles, copy each
-// response to the snapshot port and split it into four bins that enter the Coates pipeline one per
-// cycle, so the bank read paces the whole pass. Corrected counts go into the working buffer at their
-// bin address and into the floor unit, and the pixel is offered to pass 2 once the threshold is known.
-// A buffer stays taken until pass 2 releases it.
+// A job is taken once a working buffer is free. We request one bank word every four cycles, copy
+// each response to the snapshot port and split it into four bins that enter the Coates pipeline one
+// per cycle, so the bank read paces the whole pass. Corrected counts and gain codes go into the
+// working buffer at their bin address, the counts also into the floor unit, and the pixel is
+// offered to pass 2 once the threshold is known. A buffer stays taken until pass 2 releases it.
 module kl_pass1
   import kl_pkg::*;
+  import kl_coates_tables_pkg::GAIN_W;
 #(
     parameter int PILEUP_EN = 1
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-           kl_proc_if.use_             proc,
-           kl_job_if.eng               job,
-           kl_bank_if.eng              bank,
-           kl_snap_if.eng              snap,
-           kl_pass_if.p1               pass,
-    output logic                       buf_wr_en,
-    output logic                       buf_wr_buffer,
-    output logic           [BIN_W-1:0] buf_wr_addr,
-    output logic           [  C_W-1:0] buf_wr_data
+    input  logic                        clk,
+    input  logic                        rst_n,
+           kl_proc_if.use_              proc,
+           kl_job_if.eng                job,
+           kl_bank_if.eng               bank,
+           kl_snap_if.eng               snap,
+           kl_pass_if.p1                pass,
+    output logic                        buf_wr_en,
+    output logic                        buf_wr_buffer,
+    output logic           [ BIN_W-1:0] buf_wr_addr,
+    output logic           [   C_W-1:0] buf_wr_data,
+    output logic           [GAIN_W-1:0] buf_wr_gain
 );
 
   localparam int BUFFERS = 2;
@@ -66,10 +68,12 @@ module kl_pass1
   // Corrected bins
   logic                     coates_valid;
   logic   [        C_W-1:0] coates_value;
-  logic                     coates_clamp;
+  logic   [     GAIN_W-1:0] coates_gain;
   logic                     coates_cutoff;
   logic   [      BIN_W-1:0] coates_bin;
-  logic                     pileup_q;
+  logic                     cut_q;
+  logic                     cut;
+  logic   [        C_W-1:0] value;
 
   // Floor results
   logic                     floor_done;
@@ -251,35 +255,40 @@ module kl_pass1
       .in_tag    (feed_bin_q),
       .out_valid (coates_valid),
       .out_value (coates_value),
-      .out_clamp (coates_clamp),
+      .out_gain  (coates_gain),
       .out_cutoff(coates_cutoff),
       .out_tag   (coates_bin)
   );
+
+  // Cut-off, held from its first bin to the end of the pixel. D only falls, so the D < PILEUP_DMIN
+  // rule holds on by itself, but the rule for D <= h does not when the next bins are empty.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_q <= 1'b0;
+    end else if (job_take) begin
+      cut_q <= 1'b0;
+    end else if (coates_valid && coates_cutoff) begin
+      cut_q <= 1'b1;
+    end
+  end
+
+  assign cut           = coates_cutoff || cut_q;
+  assign value         = cut_q ? '0 : coates_value;
 
   // Working buffer write
   assign buf_wr_en     = coates_valid;
   assign buf_wr_buffer = buffer_q;
   assign buf_wr_addr   = coates_bin;
-  assign buf_wr_data   = coates_value;
-
-  // Pile-up flag of the pixel
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pileup_q <= 1'b0;
-    end else if (job_take) begin
-      pileup_q <= 1'b0;
-    end else if (coates_valid && (coates_clamp || coates_cutoff)) begin
-      pileup_q <= 1'b1;
-    end
-  end
+  assign buf_wr_data   = value;
+  assign buf_wr_gain   = cut_q ? '1 : coates_gain;
 
   kl_floor u_floor (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (coates_valid),
       .in_bin     (coates_bin),
-      .in_value   (coates_value),
-      .in_cutoff  (coates_cutoff),
+      .in_value   (value),
+      .in_cutoff  (cut),
       .blank_end  (proc.param.blank_end),
       .range_limit(proc.param.range_limit),
       .noise_min  (proc.param.noise_min),
@@ -301,6 +310,6 @@ module kl_pass1
   assign pass.noise        = floor_noise;
   assign pass.threshold    = floor_threshold;
   assign pass.info.ambient = floor_ambient;
-  assign pass.info.pileup  = pileup_q;
+  assign pass.info.pileup  = cut_q;
 
 endmodule

@@ -9,6 +9,7 @@
 // previous one is still in the detector or being sent.
 module kl_pass2
   import kl_pkg::*;
+  import kl_coates_tables_pkg::GAIN_W;
 (
     input logic           clk,
     input logic           rst_n,
@@ -19,7 +20,6 @@ module kl_pass2
   localparam int GAP = WINDOW_HALF;
   localparam int GAP_W = $clog2(GAP);
   localparam int FLUSH_W = 7;
-  localparam int LEVEL_PRODUCT_W = SQRT_W + 8;
   localparam int SUBBIN_W = 8;
   localparam int DIVIDEND_W = Y_W + SUBBIN_W;
   localparam int DEN_W = Y_W + 2;
@@ -30,6 +30,11 @@ module kl_pass2
     logic last;
     logic ctx;
   } slot_tag_t;
+
+  typedef struct packed {
+    slot_tag_t         slot;
+    logic [GAIN_W-1:0] gain;
+  } bin_tag_t;
 
   typedef struct packed {
     logic                  done;
@@ -54,11 +59,7 @@ module kl_pass2
   logic [1:0][SQRT_W-1:0] ctx_noise;
   logic [1:0][Y_W-1:0] ctx_threshold;
   kl_pixel_info_t [1:0] ctx_info;
-  logic [1:0][LEVEL_PRODUCT_W-1:0] ctx_prom;
-  logic [1:0][LEVEL_PRODUCT_W-1:0] ctx_keep;
   logic write_ctx;
-  logic scale_pending;
-  logic scale_ctx;
 
   // Reader
   logic take;
@@ -73,10 +74,11 @@ module kl_pass2
   logic count_valid;
   slot_tag_t count_tag;
   logic [C_W-1:0] count;
+  logic [GAIN_W-1:0] gain;
 
   // Filter and detector
   logic level_valid;
-  slot_tag_t level_tag;
+  bin_tag_t level_tag;
   logic [Y_W-1:0] level;
   logic found_valid;
   kl_cand_t found;
@@ -135,23 +137,15 @@ module kl_pass2
       ctx_threshold[write_ctx] <= pass.threshold;
       ctx_info[write_ctx] <= pass.info;
     end
-    if (scale_pending) begin
-      ctx_prom[scale_ctx] <= proc.param.prom_k * ctx_noise[scale_ctx];
-      ctx_keep[scale_ctx] <= proc.param.keep_k * ctx_noise[scale_ctx];
-    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_ctx <= 1'b0;
-      scale_pending <= 1'b0;
-      scale_ctx <= 1'b0;
-      ctx_busy <= '0;
+      ctx_busy  <= '0;
     end else begin
-      scale_pending <= take;
       if (take) begin
         write_ctx <= !write_ctx;
-        scale_ctx <= write_ctx;
       end
       for (int ctx = 0; ctx < 2; ctx++) begin
         if (take && write_ctx == ctx[0]) begin
@@ -223,18 +217,19 @@ module kl_pass2
 
   always_ff @(posedge clk) begin
     count <= slot_valid ? pass.rd_data : '0;
+    gain  <= slot_valid ? pass.rd_gain : '0;
   end
 
-  // Filter
+  // Filter, with the gain code of bin i riding along to y(i)
   kl_echo_filter #(
-      .TAG_W($bits(slot_tag_t))
+      .TAG_W($bits(bin_tag_t))
   ) u_filter (
       .clk      (clk),
       .rst_n    (rst_n),
       .taps     (proc.param.taps),
       .shift    (proc.param.filter_shift),
       .in_valid (count_valid),
-      .in_tag   (count_tag),
+      .in_tag   (bin_tag_t'{slot: count_tag, gain: gain}),
       .in_count (count),
       .out_valid(level_valid),
       .out_tag  (level_tag),
@@ -250,13 +245,15 @@ module kl_pass2
       .hard_ratio       (proc.param.hard_ratio),
       .soft_ratio       (proc.param.soft_ratio),
       .near_bin         (proc.param.near_bin),
+      .prom_k           (proc.param.prom_k),
+      .keep_k           (proc.param.keep_k),
       .threshold        (ctx_threshold),
       .floor_level      (ctx_floor),
-      .prom_level       (ctx_prom),
-      .keep_level       (ctx_keep),
+      .noise            (ctx_noise),
       .in_valid         (level_valid),
-      .in_last          (level_tag.last),
-      .in_ctx           (level_tag.ctx),
+      .in_last          (level_tag.slot.last),
+      .in_ctx           (level_tag.slot.ctx),
+      .in_gain          (level_tag.gain),
       .in_level         (level),
       .cand_valid       (found_valid),
       .cand             (found),

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Vectors for the Coates pipeline testbench, from the pass 1 formulas of the interface specification.
 
-Each line of OUTDIR/vectors.txt holds, in hex: h, S, N, PILEUP_DMIN, c, flags (bit 0 clamp, bit 1
-cut-off) with pile-up correction, and c without it.
+Each line of OUTDIR/vectors.txt holds, in hex: h, S, N, PILEUP_DMIN, then c, the gain code g and the
+cut-off flag with pile-up correction, and c without it (where g is 4 and nothing is cut off).
 """
 
 import argparse
@@ -17,6 +17,7 @@ N_MAX = (1 << 16) - 1
 N_REAL_MAX = 4095 * 16
 C_MAX = (1 << 20) - 1
 R_MAX = (1 << 24) - 1
+GAIN_MAX = 255
 LN_SCALE = float(1 << 20)
 LN_LAST = 8721810
 
@@ -50,29 +51,52 @@ class Coverage:
         self.log2 = set()
         self.ratio_clamped = 0
         self.value_clamped = 0
+        self.gains = set()
+        self.gain_clamped = 0
+        self.gain_ties = 0
+
+
+def reciprocal(d):
+    """Return (p, X1), the reciprocal of 1 <= D < 2^16."""
+    p = d.bit_length() - 1
+    m = (d << 16) >> p
+    assert (1 << 16) <= m < (1 << 17)
+    s_index = (m >> 10) & 63
+    x0 = SEED[s_index]
+    e = (1 << 17) - ((m * x0) >> 16)
+    return p, (x0 * e) >> 16, s_index
+
+
+def gain_code(n, d, cov=None):
+    # D = 0 before the cut-off needs h = 0, PILEUP_DMIN = 0 and, in a pixel, N = 0, where N X1 = 0
+    # and the rounding term alone shifts out to 0 for any reciprocal
+    if d == 0:
+        assert n == 0
+        return 0
+    p, x1, _ = reciprocal(d)
+    total = n * x1 + (1 << (p + 13))
+    g = total >> (p + 14)
+    if cov:
+        cov.gain_ties += int(total & ((1 << (p + 14)) - 1) == 0)
+    if g > GAIN_MAX:
+        g = GAIN_MAX
+        if cov:
+            cov.gain_clamped += 1
+    return g
 
 
 def correct(h, s, n, dmin, cov=None):
-    """Return (c, clamp, cutoff) with pile-up correction."""
+    """Return (c, g, cutoff) with pile-up correction."""
     d = n - s
-    if d < dmin:
-        kind = "cutoff"
-        result = (0, 0, 1)
+    if d < dmin or (h > 0 and d <= h):
+        kind = "cutoff_low" if d < dmin else "cutoff_full"
+        result = (0, GAIN_MAX, 1)
     elif h == 0:
         kind = "empty"
-        result = (0, 0, 0)
-    elif d <= h:
-        kind = "clamp"
-        result = (C_MAX, 1, 0)
+        result = (0, gain_code(n, d, cov), 0)
     else:
         kind = "compute"
-        p = d.bit_length() - 1
-        m = (d << 16) >> p
-        assert (1 << 16) <= m < (1 << 17)
-        s_index = (m >> 10) & 63
-        x0 = SEED[s_index]
-        e = (1 << 17) - ((m * x0) >> 16)
-        x1 = (x0 * e) >> 16
+        p, x1, s_index = reciprocal(d)
         r = ((h * x1) << 8) >> p
         if r > R_MAX:
             r = R_MAX
@@ -90,10 +114,27 @@ def correct(h, s, n, dmin, cov=None):
             cov.seed_index.add(s_index)
             cov.log_index.add(t)
             cov.log2.add(p)
-        result = (c, 0, 0)
+        result = (c, gain_code(n, d, cov), 0)
     if cov:
         cov.kinds[kind] += 1
+        cov.gains.add(result[1])
     return result
+
+
+def gain_ties():
+    """(N, D) pairs where N X1 + 2^(p+13) is a multiple of 2^(p+14), so the rounding is exact."""
+    pairs = []
+    for d in list(range(1, 300)) + [1000, 4097, 30000, 65535]:
+        p, x1, _ = reciprocal(d)
+        modulus = 1 << (p + 14)
+        if x1 % 2 == 0:
+            continue
+        n = ((modulus >> 1) * pow(x1, -1, modulus)) % modulus
+        while n < d:
+            n += modulus
+        if n <= N_MAX:
+            pairs.append((n, d))
+    return pairs
 
 
 def vectors(rng, random_count):
@@ -107,13 +148,36 @@ def vectors(rng, random_count):
     for d in (-5, -1, 0, 1, 2, 7, 8, 9, 100, 4096, 65535):
         for dmin in (0, 8):
             n = N_MAX if d >= 0 else 100
-            add(0, n - d, n, dmin)
+            if d != 0 or dmin != 0:
+                add(0, n - d, n, dmin)
+    # N = 0, the only way to reach D = 0 without a cut-off
+    for h in (0, 1):
+        for dmin in (0, 1):
+            add(h, 0, 0, dmin)
 
-    # D <= h: clamp at D = h, D = 1 and D = 0 (PILEUP_DMIN = 0)
-    for h in (1, 2, 3, 100, 4095):
-        for d in (h, h // 2, 1, 0):
+    # D <= h cuts off at D = h, D = 1 and D = 0, and D = h + 1 does not
+    for h in (1, 2, 3, 100, 4094, 4095):
+        for d in (h, h // 2, 1, 0, h + 1):
             add(h, 60000 - d, 60000, 0)
         add(h, 60000 - h, 60000, min(h, 8))
+
+    # Gain codes: every D up to 600 and a spread above with h = 0, small N/D, N/D near 63.875
+    # where the code saturates, and exact rounding ties
+    for d in list(range(1, 601)) + list(range(601, N_MAX + 1, 97)):
+        add(0, N_MAX - d, N_MAX, 0)
+        add(0, 0, d, rng.choice((0, 1)))
+        if d < N_MAX // 2:
+            add(0, N_MAX // 2 - d, N_MAX // 2, 0)
+    for d in range(1, 1027):
+        for n in (d * 64 - d // 8 - 1, d * 64 - d // 8, d * 64 - d // 8 + 1, d * 64 + 1):
+            if d <= n <= N_MAX:
+                add(0, n - d, n, 0)
+                if d > 1:
+                    add(1, n - d, n, 0)
+    for n, d in gain_ties():
+        add(0, n - d, n, 0)
+        if d > 1:
+            add(min(d - 1, CNT_MAX), n - d, n, 0)
 
     # D < 0 and D < PILEUP_DMIN: cut off, h at both ends
     for h in (0, 1, 4095):
@@ -157,6 +221,9 @@ def vectors(rng, random_count):
             s = rng.randint(0, S_MAX)
         h = rng.choice((0, rng.randint(0, 15), rng.randint(0, CNT_MAX)))
         dmin = rng.choice((0, 8, rng.randint(0, 64), rng.randint(0, 0xFFFF)))
+        if s == n and h == 0 and dmin == 0:
+            # D = 0 with N > 0 is never reached before a cut-off
+            dmin = 1
         add(h, s, n, dmin)
 
     return out
@@ -174,20 +241,24 @@ def main():
     args.outdir.mkdir(parents=True, exist_ok=True)
     lines = []
     for h, s, n, dmin in vectors(rng, args.random):
-        c, clamp, cutoff = correct(h, s, n, dmin, cov)
+        c, g, cutoff = correct(h, s, n, dmin, cov)
         plain = h * 16
-        flags = clamp | (cutoff << 1)
-        lines.append(f"{h:03x} {s:06x} {n:04x} {dmin:04x} {c:05x} {flags:x} {plain:05x}\n")
+        lines.append(f"{h:03x} {s:06x} {n:04x} {dmin:04x} {c:05x} {g:02x} {cutoff:x} {plain:05x}\n")
     (args.outdir / "vectors.txt").write_text("".join(lines))
 
     # Coverage of the cases the testbench must see
-    assert all(cov.kinds[k] > 0 for k in ("cutoff", "empty", "clamp", "compute"))
+    assert all(cov.kinds[k] > 0 for k in ("cutoff_low", "cutoff_full", "empty", "compute"))
     assert cov.seed_index == set(range(64))
     assert cov.log_index == set(range(64))
     assert cov.log2 == set(range(1, 16))
     assert cov.value_clamped > 0
+    # D <= N, so N/D is at least 1.0 (code 4), apart from N = 0
+    reachable = {0} | set(range(4, GAIN_MAX + 1))
+    assert cov.gains == reachable, sorted(reachable ^ cov.gains)
+    assert cov.gain_clamped > 0 and cov.gain_ties > 0
     print(f"{len(lines)} vectors, kinds {dict(cov.kinds)}, value clamped {cov.value_clamped}, "
-          f"ratio clamped {cov.ratio_clamped}")
+          f"ratio clamped {cov.ratio_clamped}, gain clamped {cov.gain_clamped}, "
+          f"gain ties {cov.gain_ties}")
 
 
 if __name__ == "__main__":

@@ -2,53 +2,56 @@
 
 module tb_kl_coates;
   import kl_pkg::*;
+  import kl_coates_tables_pkg::GAIN_W;
 
   localparam int TAG_W = 20;
   localparam int GAP_PERCENT = 20;
   localparam int STALL_PERCENT = 15;
   localparam int REPORT_LIMIT = 20;
+  localparam logic [GAIN_W-1:0] GAIN_UNITY = GAIN_W'(4);
 
   typedef struct {
-    logic [CNT_W-1:0] count;
-    logic [S_W-1:0]   sum;
-    logic [N_W-1:0]   shots;
-    logic [15:0]      dmin;
-    logic [C_W-1:0]   value;
-    logic [1:0]       flags;
-    logic [C_W-1:0]   plain;
+    logic [CNT_W-1:0]  count;
+    logic [S_W-1:0]    sum;
+    logic [N_W-1:0]    shots;
+    logic [15:0]       dmin;
+    logic [C_W-1:0]    value;
+    logic [GAIN_W-1:0] gain;
+    logic              cutoff;
+    logic [C_W-1:0]    plain;
   } vector_t;
 
-  vector_t             vectors      [$];
-  int                  vector_count;
+  vector_t              vectors      [$];
+  int                   vector_count;
 
-  logic                clk;
-  logic                rst_n;
-  logic                stall;
-  logic                in_valid;
-  logic    [CNT_W-1:0] in_count;
-  logic    [  S_W-1:0] in_sum;
-  logic    [  N_W-1:0] in_shots;
-  logic    [     15:0] in_dmin;
-  logic    [TAG_W-1:0] in_tag;
+  logic                 clk;
+  logic                 rst_n;
+  logic                 stall;
+  logic                 in_valid;
+  logic    [ CNT_W-1:0] in_count;
+  logic    [   S_W-1:0] in_sum;
+  logic    [   N_W-1:0] in_shots;
+  logic    [      15:0] in_dmin;
+  logic    [ TAG_W-1:0] in_tag;
 
-  logic                full_valid;
-  logic    [  C_W-1:0] full_value;
-  logic                full_clamp;
-  logic                full_cutoff;
-  logic    [TAG_W-1:0] full_tag;
+  logic                 full_valid;
+  logic    [   C_W-1:0] full_value;
+  logic    [GAIN_W-1:0] full_gain;
+  logic                 full_cutoff;
+  logic    [ TAG_W-1:0] full_tag;
 
-  logic                plain_valid;
-  logic    [  C_W-1:0] plain_value;
-  logic                plain_clamp;
-  logic                plain_cutoff;
-  logic    [TAG_W-1:0] plain_tag;
+  logic                 plain_valid;
+  logic    [   C_W-1:0] plain_value;
+  logic    [GAIN_W-1:0] plain_gain;
+  logic                 plain_cutoff;
+  logic    [ TAG_W-1:0] plain_tag;
 
-  int                  next_input;
-  int                  full_seen;
-  int                  plain_seen;
-  int                  errors;
-  int                  stall_holds;
-  longint              cycle;
+  int                   next_input;
+  int                   full_seen;
+  int                   plain_seen;
+  int                   errors;
+  int                   stall_holds;
+  longint               cycle;
 
   kl_coates #(
       .PILEUP_EN(1),
@@ -65,7 +68,7 @@ module tb_kl_coates;
       .in_tag    (in_tag),
       .out_valid (full_valid),
       .out_value (full_value),
-      .out_clamp (full_clamp),
+      .out_gain  (full_gain),
       .out_cutoff(full_cutoff),
       .out_tag   (full_tag)
   );
@@ -85,7 +88,7 @@ module tb_kl_coates;
       .in_tag    (in_tag),
       .out_valid (plain_valid),
       .out_value (plain_value),
-      .out_clamp (plain_clamp),
+      .out_gain  (plain_gain),
       .out_cutoff(plain_cutoff),
       .out_tag   (plain_tag)
   );
@@ -114,20 +117,21 @@ module tb_kl_coates;
     if (fd == 0) begin
       $fatal(1, "cannot open vector file %s", path);
     end
-    fields = 7;
-    while (fields == 7) begin
+    fields = 8;
+    while (fields == 8) begin
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h\n",
           entry.count,
           entry.sum,
           entry.shots,
           entry.dmin,
           entry.value,
-          entry.flags,
+          entry.gain,
+          entry.cutoff,
           entry.plain
       );
-      if (fields == 7) begin
+      if (fields == 8) begin
         vectors.push_back(entry);
       end else if (fields > 0) begin
         $fatal(1, "malformed line %0d in %s", vectors.size() + 1, path);
@@ -184,38 +188,36 @@ module tb_kl_coates;
     return {$sformatf("h %0d S %0d ", vectors[index].count, vectors[index].sum), shots};
   endfunction
 
-  function automatic string result(logic [C_W-1:0] value, logic [1:0] flags);
-    return $sformatf("c %h flags %b", value, flags);
+  function automatic string result(logic [C_W-1:0] value, logic [GAIN_W-1:0] gain, logic cutoff);
+    return $sformatf("c %h g %0d cut-off %b", value, gain, cutoff);
   endfunction
 
   task automatic check_full(int index);
-    logic [1:0] flags;
-    flags = {full_cutoff, full_clamp};
     if (index >= vector_count || full_tag != TAG_W'(index)) begin
       report("full", index, $sformatf("out of order, tag %0d", full_tag));
-    end else if (full_value !== vectors[index].value || flags !== vectors[index].flags) begin
+    end else if (full_value !== vectors[index].value || full_gain !== vectors[index].gain
+        || full_cutoff !== vectors[index].cutoff) begin
       report("full", index, {
              inputs(index),
              ": got ",
-             result(full_value, flags),
+             result(full_value, full_gain, full_cutoff),
              ", expected ",
-             result(vectors[index].value, vectors[index].flags)
+             result(vectors[index].value, vectors[index].gain, vectors[index].cutoff)
              });
     end
   endtask
 
   task automatic check_plain(int index);
-    logic [1:0] flags;
-    flags = {plain_cutoff, plain_clamp};
     if (index >= vector_count || plain_tag != TAG_W'(index)) begin
       report("plain", index, $sformatf("out of order, tag %0d", plain_tag));
-    end else if (plain_value !== vectors[index].plain || flags !== 2'b00) begin
+    end else if (plain_value !== vectors[index].plain || plain_gain !== GAIN_UNITY
+        || plain_cutoff !== 1'b0) begin
       report("plain", index, {
              inputs(index),
              ": got ",
-             result(plain_value, flags),
+             result(plain_value, plain_gain, plain_cutoff),
              ", expected ",
-             result(vectors[index].plain, 2'b00)
+             result(vectors[index].plain, GAIN_UNITY, 1'b0)
              });
     end
   endtask
@@ -234,9 +236,10 @@ module tb_kl_coates;
   end
 
   // A stalled result stays in place
-  logic             held_valid;
-  logic [  C_W-1:0] held_value;
-  logic [TAG_W-1:0] held_tag;
+  logic              held_valid;
+  logic [   C_W-1:0] held_value;
+  logic [GAIN_W-1:0] held_gain;
+  logic [ TAG_W-1:0] held_tag;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -244,12 +247,14 @@ module tb_kl_coates;
     end else begin
       if (held_valid) begin
         stall_holds <= stall_holds + 1;
-        if (!full_valid || full_value !== held_value || full_tag !== held_tag) begin
+        if (!full_valid || full_value !== held_value || full_gain !== held_gain
+            || full_tag !== held_tag) begin
           report("stall", int'(held_tag), "result changed while stalled");
         end
       end
       held_valid <= full_valid && stall;
       held_value <= full_value;
+      held_gain  <= full_gain;
       held_tag   <= full_tag;
     end
   end

@@ -7,9 +7,9 @@ Writes OUTDIR/cases.txt, all numbers in decimal:
   groups
   per group: name TAP0 TAP1 TAP2 TAP3 SHIFT PROM_K KEEP_K HARD_WIDTH SOFT_WIDTH HARD_RATIO
              SOFT_RATIO NEAR_BIN RANGE_SCALE RANGE_OFFSET pixels
-  per pixel: name pixel F Q T ambient pileup hold, then 2,048 values of c, then the number of
-             candidates and one line per candidate: bin frac range clamp peak intensity width rise
-             class protected
+  per pixel: name pixel F Q T ambient pileup hold, then 2,048 values of c, 2,048 gain codes g,
+             then the number of candidates and one line per candidate: bin frac range clamp peak
+             intensity width rise class protected
 
 hold is the number of cycles the testbench waits before it offers the pixel.
 """
@@ -25,6 +25,8 @@ C_MAX = (1 << 20) - 1
 Y_MAX = (1 << 24) - 1
 RANGE_MAX = (1 << 20) - 1
 CANDS = 8
+GAIN_UNITY = 4
+GAIN_MAX = 255
 
 CLASS_HARD = 1
 CLASS_UNCERTAIN = 2
@@ -49,6 +51,20 @@ DEFAULT = {
 }
 
 
+def sqrt_gain(g):
+    """round(8 sqrt(g)), ties up. 64 g is an integer, so sqrt(64 g) is never exactly k + 1/2."""
+    k = math.isqrt(64 * g)
+    return k + 1 if 64 * g > k * k + k else k
+
+
+SQRT_GAIN = [sqrt_gain(g) for g in range(GAIN_MAX + 1)]
+assert SQRT_GAIN[GAIN_UNITY] == 16 and SQRT_GAIN[GAIN_MAX] == 128
+
+
+def scaled_noise(q, gain):
+    return (q * SQRT_GAIN[gain]) >> 4
+
+
 # Pass 1 noise term and threshold, to give each case a consistent F, Q and T
 def noise_threshold(params, floor):
     q = math.isqrt(16 * max(floor, params["noise_min"]))
@@ -71,8 +87,9 @@ def filter_levels(c, params):
     return y
 
 
-def find_candidates(c, params, floor, q, t):
+def find_candidates(c, params, floor, q, t, gain=None, seen_gains=None):
     y = filter_levels(c, params)
+    gain = [GAIN_UNITY] * BINS if gain is None else gain
 
     def level(j):
         return y[j] if 0 <= j < BINS else 0
@@ -90,7 +107,10 @@ def find_candidates(c, params, floor, q, t):
         min_right = min(level(j) for j in range(i + 1, right))
         base = max(min_left, min_right)
         prom = peak - base
-        if 16 * prom < params["prom_k"] * q:
+        qg = scaled_noise(q, gain[i])
+        if seen_gains is not None:
+            seen_gains.add(gain[i])
+        if 16 * prom < params["prom_k"] * qg:
             continue
 
         # Measurements at half prominence
@@ -116,7 +136,9 @@ def find_candidates(c, params, floor, q, t):
         )
         cls = CLASS_HARD if hard else CLASS_SOFT if soft else CLASS_UNCERTAIN
         protect = int(
-            width <= params["hard_width"] and peak > floor and 16 * (peak - floor) > params["keep_k"] * q
+            width <= params["hard_width"]
+            and peak > floor
+            and 16 * (peak - floor) > params["keep_k"] * qg
         )
         found.append(
             {
@@ -172,6 +194,7 @@ class Writer:
     def __init__(self):
         self.groups = []
         self.stats = {"pixels": 0, "cands": 0, "found": 0, "over8": 0, "clamp": 0, "classes": {}}
+        self.seen_gains = set()
 
     def group(self, name, **changes):
         params = dict(DEFAULT)
@@ -180,14 +203,17 @@ class Writer:
         self.groups.append(entry)
         return entry
 
-    def pixel(self, group, name, c, floor, pixel=0, ambient=None, pileup=0, hold=0, q=None, t=None):
+    def pixel(self, group, name, c, floor, pixel=0, ambient=None, pileup=0, hold=0, q=None, t=None,
+              gain=None):
         params = group["params"]
         q_auto, t_auto = noise_threshold(params, floor)
         q = q_auto if q is None else q
         t = t_auto if t is None else t
+        gain = [GAIN_UNITY] * BINS if gain is None else gain
         assert len(c) == BINS and all(0 <= v <= C_MAX for v in c)
+        assert len(gain) == BINS and all(0 <= v <= GAIN_MAX for v in gain)
         assert q < (1 << 13) and t < (1 << 24) and floor < (1 << 20)
-        kept, found = find_candidates(c, params, floor, q, t)
+        kept, found = find_candidates(c, params, floor, q, t, gain, self.seen_gains)
         ambient = min(floor, 4095) if ambient is None else ambient
         group["pixels"].append(
             {
@@ -200,6 +226,7 @@ class Writer:
                 "pileup": pileup,
                 "hold": hold,
                 "c": c,
+                "gain": gain,
                 "kept": kept,
             }
         )
@@ -227,6 +254,8 @@ class Writer:
                 lines.append(" ".join(str(f) for f in head))
                 for row in range(0, BINS, 32):
                     lines.append(" ".join(str(v) for v in px["c"][row : row + 32]))
+                for row in range(0, BINS, 64):
+                    lines.append(" ".join(str(v) for v in px["gain"][row : row + 64]))
                 lines.append(str(len(px["kept"])))
                 for e in px["kept"]:
                     fields = [e["bin"], e["frac"], e["range"], e["clamp"], e["peak"], e["intensity"]]
@@ -505,7 +534,153 @@ def exact_ranges(w):
         assert target in r, (name, r)
 
 
-def random_group(w, rng, index, pixels):
+# Pile-up: raw counts of a pixel whose D = N - S runs down, with the corrected counts and gain codes
+# that pass 1 writes. The correction is taken in floating point, which pass 2 does not mind.
+def piled_up(raw, n, dmin=8):
+    c = [0] * BINS
+    gain = [GAIN_MAX] * BINS
+    d = n
+    for i, h in enumerate(raw):
+        if d < dmin or (h > 0 and d <= h):
+            return c, gain, i
+        gain[i] = min(GAIN_MAX, (4 * n + d // 2) // d)
+        c[i] = min(C_MAX, int(round(-n * math.log(1.0 - h / d) * 16))) if h else 0
+        d -= h
+    return c, gain, BINS
+
+
+def block_floor(c, cut):
+    """Noise floor of pass 1 with the whole range in window."""
+    means = []
+    for k in range(BINS // 64):
+        total = sum(c[64 * k : 64 * k + 64])
+        used = cut - 64 * k
+        if used >= 64:
+            means.append(total >> 6)
+        elif used >= 8:
+            means.append((total * ((1 << 16) // used)) >> 16)
+    means.sort()
+    return means[len(means) // 4] if means else 0
+
+
+def sun_raw(rng, n, rate, targets=(), bins=BINS):
+    """First-photon counts of n shot-SPADs under sun at rate photons per bin, with extra targets."""
+    raw = [0] * BINS
+    d = n
+    for i in range(bins):
+        extra = sum(a * math.exp(-0.5 * (i - b) ** 2) for b, a in targets)
+        p = 1.0 - math.exp(-(rate + extra))
+        h = sum(1 for _ in range(d) if rng.random() < p) if d > 0 else 0
+        raw[i] = min(h, 4095)
+        d -= h
+    return raw
+
+
+def gains(w, rng):
+    ident = {"taps": [0, 1, 0, 0], "shift": 0}
+
+    # Limits with the gain code of the maximum's bin, and other codes all around it. Code 16 gives
+    # SQRT_GAIN 32, so Qg = 2Q.
+    g = w.group("gain_limits", prom_k=16, keep_k=16, **ident)
+    c = [0] * BINS
+    c[900:905] = [0, 200, 1000, 400, 0]
+    around = [GAIN_MAX] * BINS
+    around[902] = 16
+    kept = w.pixel(g, "gain_prom_equal", c, 0, q=500, t=1, gain=around)
+    assert len(kept) == 1, kept
+    kept = w.pixel(g, "gain_prom_above", c, 0, q=501, t=1, gain=around)
+    assert not kept
+    kept = w.pixel(g, "gain_keep_equal", c, 700, q=150, t=1, gain=around)
+    assert kept and not kept[0]["protect"]
+    kept = w.pixel(g, "gain_keep_above", c, 700, q=149, t=1, gain=around)
+    assert kept and kept[0]["protect"]
+    # The threshold still uses Q: a code of 0 makes Qg zero but the level must reach T
+    zero = [0] * BINS
+    kept = w.pixel(g, "gain_zero", c, 0, q=4000, t=1000, gain=zero)
+    assert kept and kept[0]["protect"]
+    kept = w.pixel(g, "gain_zero_threshold", c, 0, q=4000, t=1001, gain=zero)
+    assert not kept
+    # Truncation of Q SQRT_GAIN >> 4: code 5 gives 18, and Q = 57 gives Qg = 64 (1026 >> 4)
+    five = [5] * BINS
+    c = [0] * BINS
+    c[900:905] = [0, 10, 64, 10, 0]
+    kept = w.pixel(g, "gain_truncation", c, 0, q=57, t=1, gain=five)
+    assert scaled_noise(57, 5) == 64 and len(kept) == 1 and not kept[0]["protect"], kept
+    kept = w.pixel(g, "gain_truncation_above", c, 0, q=58, t=1, gain=five)
+    assert scaled_noise(58, 5) == 65 and not kept
+
+    # Every code at the maxima of one pixel, on spikes of rising prominence
+    g = w.group("gain_sweep", prom_k=0x30, keep_k=0x50, **ident)
+    c = [0] * BINS
+    code = [GAIN_UNITY] * BINS
+    for k in range(GAIN_MAX + 1):
+        centre = 8 * k + 3
+        c[centre] = 300 + 37 * k % 900
+        code[centre] = (k * 97) % (GAIN_MAX + 1)
+    w.pixel(g, "gain_sweep", c, 100, q=40, t=1, gain=code)
+
+    # A late photon just before the cut-off. Its corrected count is N/D times that of an early one,
+    # and without the gain it would be kept as a protected echo.
+    g = w.group("gain_pileup")
+    found = False
+    for attempt in range(40):
+        n = 400
+        raw = sun_raw(rng, n, 0.004, targets=((150.0, 0.05),))
+        c, code, cut = piled_up(raw, n)
+        if cut >= BINS - 40 or cut < 400:
+            continue
+        # a lone photon a few bins before the cut-off, where D is small
+        late = cut - rng.randrange(3, 8)
+        if raw[late] or any(raw[late - 6 : late + 6 + 1]) and attempt < 30:
+            continue
+        raw[late] = 1
+        c, code, cut = piled_up(raw, n)
+        if cut <= late:
+            continue
+        floor = block_floor(c, cut)
+        plain, _ = find_candidates(c, DEFAULT, floor, *noise_threshold(DEFAULT, floor))
+        scaled, _ = find_candidates(c, DEFAULT, floor, *noise_threshold(DEFAULT, floor), code)
+        near = range(late - 3, late + 3)
+        if not any(e["bin"] in near and e["protect"] for e in plain):
+            continue
+        if any(e["bin"] in near and e["protect"] for e in scaled):
+            continue
+        w.pixel(g, f"late_photon_{attempt}", c, floor, pixel=attempt % 16, pileup=1, gain=code)
+        found = True
+        break
+    assert found
+
+    # Sunlit pixels cut off at various depths, with a target behind the sun
+    for k in range(8):
+        n = rng.choice((64, 256, 1024, 6400, 65520))
+        rate = rng.choice((0.0005, 0.002, 0.01, 0.05))
+        target = (rng.uniform(20, 1500), rng.uniform(0.02, 1.0))
+        raw = sun_raw(rng, n, rate, targets=(target,))
+        c, code, cut = piled_up(raw, n, dmin=rng.choice((0, 8, 32)))
+        floor = block_floor(c, cut)
+        w.pixel(g, f"sunlit_{k}", c, floor, pixel=k, pileup=int(cut < BINS), gain=code,
+                hold=rng.choice((0, 5)))
+
+
+def random_gain(rng, counts):
+    """Gain codes for a random pixel: unity, a rising profile up to a cut-off, or any code per bin."""
+    choice = rng.random()
+    if choice < 0.5:
+        return counts, None
+    if choice < 0.75:
+        return counts, [rng.randrange(GAIN_MAX + 1) for _ in range(BINS)]
+    cut = rng.randrange(64, BINS + 200)
+    depth = rng.uniform(0.5, 1.0)
+    code = []
+    for i in range(BINS):
+        # N/D of a D that falls to (1 - depth) N at the cut-off
+        ratio = 1.0 / (1.0 - depth * min(i, cut) / cut)
+        code.append(GAIN_MAX if i >= cut else min(GAIN_MAX, int(round(4 * ratio))))
+    counts = [v if i < cut else 0 for i, v in enumerate(counts)]
+    return counts, code
+
+
+def random_group(w, rng, index, pixels, gain_rng):
     params = {
         "taps": [rng.choice([0, 1, 2, 3, 4, 8, 16, 255]) for _ in range(4)],
         "shift": rng.randrange(16),
@@ -542,9 +717,10 @@ def random_group(w, rng, index, pixels):
         own = rng.random() < 0.2
         q = rng.randrange(1 << 13) if own else None
         t = rng.randrange(1 << 12) if own else None
+        counts, code = random_gain(gain_rng, counts)
         w.pixel(g, f"random{index}_{k}", counts, floor, pixel=rng.randrange(16),
                 ambient=rng.randrange(4096), pileup=rng.randrange(2),
-                hold=rng.choice([0, 0, 0, 1, 5, 40, 300]), q=q, t=t)
+                hold=rng.choice([0, 0, 0, 1, 5, 40, 300]), q=q, t=t, gain=code)
 
 
 def main():
@@ -562,17 +738,21 @@ def main():
     extremes(w, rng)
     boundaries(w)
     exact_ranges(w)
+    # The gain cases draw from their own generator, so the other cases stay as they were
+    gain_rng = random.Random(args.seed + 1000)
+    gains(w, gain_rng)
     for index in range(args.random_groups):
-        random_group(w, rng, index, args.random_pixels)
+        random_group(w, rng, index, args.random_pixels, gain_rng)
 
     out = Path(args.outdir)
     out.mkdir(parents=True, exist_ok=True)
     w.write(out / "cases.txt")
     s = w.stats
+    assert w.seen_gains == set(range(GAIN_MAX + 1)), sorted(set(range(GAIN_MAX + 1)) - w.seen_gains)
     print(
         f"{len(w.groups)} groups, {s['pixels']} pixels, {s['found']} candidates found, "
         f"{s['cands']} kept, {s['over8']} pixels over eight, {s['clamp']} clamped ranges, "
-        f"classes {dict(sorted(s['classes'].items()))}"
+        f"classes {dict(sorted(s['classes'].items()))}, {len(w.seen_gains)} gain codes at maxima"
     )
 
 

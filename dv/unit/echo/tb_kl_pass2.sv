@@ -2,6 +2,7 @@
 
 module tb_kl_pass2;
   import kl_pkg::*;
+  import kl_coates_tables_pkg::GAIN_W;
 
   localparam real CLOCK_PERIOD = 3.0;
   localparam int RESET_CYCLES = 8;
@@ -32,6 +33,7 @@ module tb_kl_pass2;
     int pileup;
     int hold;
     logic [C_W-1:0] counts[BINS];
+    logic [GAIN_W-1:0] gains[BINS];
     cand_case cands[$];
     int take_cycle;
   endclass
@@ -61,6 +63,7 @@ module tb_kl_pass2;
   group_case groups[$];
   pixel_case pending[$];
   logic [C_W-1:0] buffers[2][BINS];
+  logic [GAIN_W-1:0] gain_buffers[2][BINS];
   logic [1:0] owned;
   int pixels_sent;
   int pixels_passed;
@@ -92,8 +95,10 @@ module tb_kl_pass2;
         report_error($sformatf("read of buffer %0d that pass 2 does not hold", pass_if.rd_buffer));
       end
       pass_if.rd_data <= buffers[pass_if.rd_buffer][pass_if.rd_addr];
+      pass_if.rd_gain <= gain_buffers[pass_if.rd_buffer][pass_if.rd_addr];
     end else begin
       pass_if.rd_data <= 'x;
+      pass_if.rd_gain <= 'x;
     end
     if (rst_n && pass_if.release_valid) begin
       if (!owned[pass_if.release_buffer]) begin
@@ -185,6 +190,12 @@ module tb_kl_pass2;
             $fatal(1, "FAIL: short buffer in %s", px.name);
           end
           px.counts[b] = C_W'(value);
+        end
+        for (int b = 0; b < BINS; b++) begin
+          if ($fscanf(fd, "%d", value) != 1) begin
+            $fatal(1, "FAIL: short gain codes in %s", px.name);
+          end
+          px.gains[b] = GAIN_W'(value);
         end
         void'($fscanf(fd, "%d", ncands));
         for (int k = 0; k < ncands; k++) begin
@@ -299,7 +310,8 @@ module tb_kl_pass2;
     repeat (px.hold) @(posedge clk);
     while (owned[b]) @(posedge clk);
     buffers[b] = px.counts;
-    owned[b]   = 1'b1;
+    gain_buffers[b] = px.gains;
+    owned[b] = 1'b1;
     pass_if.valid <= 1'b1;
     pass_if.pixel <= LANE_W'(px.pixel);
     pass_if.buffer <= b[0];
