@@ -392,8 +392,11 @@ Bin *i* (0 to 2,047) holds a local maximum when y(i-1) < y(i), y(i) >= y(i+1) an
 
 The window is bins i - 32 to i + 32. On the left, *a* is the largest j in i-32 to i-1 with y(j) > y(i),
 or i - 33 if there is none. On the right, *z* is the smallest j in i+1 to i+32 with y(j) > y(i), or i + 33
-if there is none. The side minima are min y(j) for a < j < i and for i < j < z. The baseline b is the
-larger of the two. The prominence is P = y(i) - b. The maximum is a candidate when 16 P >= ``PROM_K``
+if there is none. The side minima are taken over the nearer part of each side, up to ``BASE_HALF`` bins
+away: min y(j) for max(a, i - ``BASE_HALF`` - 1) < j < i, and for i < j < min(z, i + ``BASE_HALF`` + 1).
+The baseline b is the larger of the two. With the default of 8, a target riding on the flank of a fog
+return is measured against the fog just beside it, not against the clear air 30 bins away, so it keeps
+its own narrow width. The prominence is P = y(i) - b. The maximum is a candidate when 16 P >= ``PROM_K``
 × Qg (``PROM_K`` UQ4.4).
 
 Pass 2: measurements
@@ -705,7 +708,7 @@ set.
    * - 0x058
      - FILTER
      - RW
-     - 0x50304003
+     - 0xC0304003
      - [3:0] SHIFT. [15:8] THR_K. [23:16] PROM_K. [31:24] KEEP_K, all K UQ4.4
    * - 0x05C
      - MIN_HEIGHT
@@ -737,14 +740,21 @@ set.
      - RW
      - 0
      - [3:0] PIXEL. [8] ENABLE
+   * - 0x074
+     - DETECT_CFG
+     - RW
+     - 0x00000008
+     - [5:0] BASE_HALF, 1 to 32
    * - 0x100 + 32 l + 4 r
      - DROP[l][r]
      - RO
      - 0
      - [11:0] drops of lane l (0 to 15) for reason r (0 parity, 1 window, 2 hot, 3 overrun, 4 FIFO)
 
-An illegal value is a SHOTS_PER_FRAME outside 1 to 400, a SPAD_COUNT outside 1 to 16 or a FOG_K outside
-1 to 16. ``STATUS.TOKENS`` and ``STATUS.PROCESSING`` are for debug and have no fixed timing.
+An illegal value is a SHOTS_PER_FRAME outside 1 to 400, a SPAD_COUNT outside 1 to 16, a FOG_K outside
+1 to 16 or a BASE_HALF outside 1 to 32. The reset value of KEEP_K, 12.0, keeps noise maxima on dense
+fog and weak raindrops out of the keep guard while every hard target of peak SNR 12 or more stays
+protected (``make weather-score``). ``STATUS.TOKENS`` and ``STATUS.PROCESSING`` are for debug and have no fixed timing.
 
 Where requests meet
 -------------------
