@@ -1224,7 +1224,11 @@ def apply_fault(copy, row):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line gone"
+        # Edits above the line move it: follow the text when it is still there exactly once
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0]
     old = lines[number - 1]
     indent = old[: len(old) - len(old.lstrip())]
     ending = "\n" if old.endswith("\n") else ""
