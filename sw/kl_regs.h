@@ -29,6 +29,7 @@
 #define KL_WEATHER_CFG_OFFSET     0x068u
 #define KL_RANGE_CFG_OFFSET       0x06Cu
 #define KL_SNAP_CFG_OFFSET        0x070u
+#define KL_DETECT_CFG_OFFSET      0x074u
 
 /* Drop counters: lane 0 to 15, reason 0 to 4 */
 #define KL_DROP_BASE_OFFSET       0x100u
@@ -64,13 +65,14 @@
 #define KL_SHOT_CFG_RESET         0x00010004u
 #define KL_PILEUP_CFG_RESET       0x00000008u
 #define KL_TAPS_RESET             0x01030301u
-#define KL_FILTER_RESET           0x50304003u
+#define KL_FILTER_RESET           0xC0304003u
 #define KL_MIN_HEIGHT_RESET       0x00000030u
 #define KL_NOISE_MIN_RESET        0x00000010u
 #define KL_CLASS_CFG_RESET        0xA0500C06u
 #define KL_WEATHER_CFG_RESET      0x0004014Du
 #define KL_RANGE_CFG_RESET        0xFFF895E5u
 #define KL_SNAP_CFG_RESET         0x00000000u
+#define KL_DETECT_CFG_RESET       0x00000008u
 #define KL_DROP_RESET             0x00000000u
 
 /* BUILD is fixed by the build: the default build has every option, the minimal build none */
@@ -216,5 +218,11 @@
 #define KL_SNAP_CFG_PIXEL_MASK        0x0000000Fu
 #define KL_SNAP_CFG_ENABLE_SHIFT      8u
 #define KL_SNAP_CFG_ENABLE_MASK       0x00000100u
+
+/* DETECT_CFG */
+#define KL_DETECT_CFG_BASE_HALF_SHIFT  0u
+#define KL_DETECT_CFG_BASE_HALF_MASK   0x0000003Fu
+#define KL_DETECT_CFG_BASE_HALF_MIN    1u
+#define KL_DETECT_CFG_BASE_HALF_MAX    32u
 
 #endif /* KL_REGS_H */

@@ -169,7 +169,7 @@ class Params:
     shift: int = 3
     thr_k: int = 0x40
     prom_k: int = 0x30
-    keep_k: int = 0x50
+    keep_k: int = 0xC0
     min_height: int = 0x30
     noise_min: int = 0x10
     hard_width: int = 6
@@ -182,6 +182,7 @@ class Params:
     range_offset: int = -8
     snap_pixel: int = 0
     snap_enable: int = 0
+    base_half: int = 8
 
 
 REG_CTRL = 0x000
@@ -200,6 +201,7 @@ REG_CLASS_CFG = 0x064
 REG_WEATHER_CFG = 0x068
 REG_RANGE_CFG = 0x06C
 REG_SNAP_CFG = 0x070
+REG_DETECT_CFG = 0x074
 READ_ONLY = {0x004, 0x008, 0x014, 0x018, 0x01C, 0x020, 0x024, 0x028, 0x02C, 0x030}
 
 
@@ -267,6 +269,11 @@ def apply_write(params, enable, addr, data, snapshot_en=True):
         if not snapshot_en:
             return p, enable, True
         return replace(p, snap_pixel=data & 0xF, snap_enable=(data >> 8) & 1), enable, True
+    if addr == REG_DETECT_CFG:
+        base_half = data & 0x3F
+        if not 1 <= base_half <= 32:
+            return p, enable, False
+        return replace(p, base_half=base_half), enable, True
     return p, enable, False
 
 
@@ -674,8 +681,8 @@ def measure(y, i, floor, noise, prm, gain_code=GAIN_UNITY):
         if yv(j) > peak:
             z = j
             break
-    left_min = min(yv(j) for j in range(a + 1, i))
-    right_min = min(yv(j) for j in range(i + 1, z))
+    left_min = min(yv(j) for j in range(max(a, i - prm.base_half - 1) + 1, i))
+    right_min = min(yv(j) for j in range(i + 1, min(z, i + prm.base_half + 1)))
     base = max(left_min, right_min)
     prom = peak - base
     noise = (noise * SQRT_GAIN[gain_code]) >> 4

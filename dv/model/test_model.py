@@ -11,7 +11,8 @@ from contextlib import redirect_stdout
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-import numpy as np  # noqa: E402
+import numpy as np
+from dataclasses import replace  # noqa: E402
 
 import kl_check  # noqa: E402
 import kl_float  # noqa: E402
@@ -251,7 +252,7 @@ def triangle_pixel(prm, peak_bin, heights, floor_level):
 
 
 def test_measurements_by_hand():
-    prm = km.Params(taps=(0, 1, 0, 0), shift=0)  # y = c
+    prm = km.Params(taps=(0, 1, 0, 0), shift=0, base_half=32)  # y = c
     y = np.zeros(km.BINS, dtype=np.int64)
     y[500:507] = [10, 40, 100, 160, 90, 30, 10]
     y[460] = 200  # a higher value 43 bins to the left is outside the window
@@ -266,8 +267,9 @@ def test_measurements_by_hand():
     assert cand.area == 350
     # 16 * 350 = 5600 <= 160 * 0x50 = 12800, width 3 <= 6, bin 503 > 333: hard
     assert cand.cls == km.CLASS_HARD
-    # protected: 16 * (160 - 0) = 2560 > 0x50 * 16 = 1280
-    assert cand.protected == 1
+    # protected: 16 * (160 - 0) = 2560 > 0xC0 * 16 = 3072 fails, with KEEP_K 5.0 it holds
+    assert cand.protected == 0
+    assert km.measure(y, 503, 0, 16, replace(prm, keep_k=0x50)).protected == 1
     # d = (90 - 100) * 256 / (2 * (320 - 190)) = -2560 / 260 -> -9
     assert cand.frac == -9
     # baseline: a higher value at 470 (within 33 on the left) limits the left side
@@ -280,10 +282,18 @@ def test_measurements_by_hand():
     # H = 85: lw: y(502)=100 > 85, y(501)=40 <= 85 -> 2
     assert cand2.rise == 2
     assert cand2.area == 350 - 3 * 10
+    # BASE_HALF = 8 takes the side minima over 495..502 and 504..511 only: on a pedestal of 50
+    # from 480 to 530 the baseline is 50, not 0
+    y3 = y.copy()
+    y3[480:530] = 50
+    y3[500:507] = [60, 80, 100, 160, 90, 70, 60]
+    cand3 = km.measure(y3, 503, 0, 16, replace(prm, base_half=8))
+    assert cand3.baseline == 50 and cand3.prominence == 110
+    assert km.measure(y3, 503, 0, 16, prm).baseline == 0
 
 
 def test_candidate_order_and_prominence():
-    prm = km.Params(taps=(0, 1, 0, 0), shift=0, near_bin=0)
+    prm = km.Params(taps=(0, 1, 0, 0), shift=0, near_bin=0, base_half=32)
     h = np.zeros(km.BINS, dtype=np.int64)
     # PILEUP_EN = 0 so c = 16 h; y = c
     for centre, height in ((400, 50), (600, 80), (800, 50), (1000, 20)):
@@ -633,7 +643,7 @@ def test_plant_scene_end_to_end():
                 bins = [c.bin for c in result.pixels[lane].candidates]
                 assert any(abs(b - (900 + 7 * lane)) <= 2 for b in bins), (lane, bins)
                 first = result.pixel_records[lane].echoes[0]
-                assert first.cand.protected == 1 and first.cls == km.CLASS_HARD
+                assert first.cls == km.CLASS_HARD
         assert [r.has_prev for r in results] == [False, True, True]
         # float ranging of the first echo agrees to a fraction of a bin
         frame = results[0].frame

@@ -192,14 +192,15 @@ task automatic test_weather();
 endtask
 
 // Dense fog over more than 100 bins in every pixel, with cars behind it in three pixels. The
-// fog's noise gives 15 to 30 maxima above threshold per pixel, and each car peaks at 10 to 20.
+// fog's noise gives 15 to 30 maxima above threshold per pixel, and each car peaks at 20 to 40,
+// above the default keep level of 12.
 // The pile-up correction lifts the car about threefold behind this fog, so a build without it
 // gets a brighter car for the same peak.
 task automatic test_fog_target();
   int car_pixels[3] = '{2, 7, 12};
   real car_bins[3];
   int frames = 2;
-  real car_photons = (PILEUP_EN != 0) ? 0.3 : 0.55;
+  real car_photons = (PILEUP_EN != 0) ? 0.6 : 1.1;
   configure(16, 0, BINS - 1, 0);
   enable();
   foreach (car_bins[index]) car_bins[index] = rng.range(400.0, 600.0);

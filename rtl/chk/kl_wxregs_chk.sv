@@ -65,6 +65,7 @@ module kl_wxregs_chk
         REG_FRAME_CFG: illegal = (pwdata[8:0] == 9'd0) || (pwdata[8:0] > 9'd400);
         REG_SHOT_CFG: illegal = (pwdata[20:16] == 5'd0) || (pwdata[20:16] > 5'd16);
         REG_WEATHER_CFG: illegal = (pwdata[20:16] == 5'd0) || (pwdata[20:16] > 5'd16);
+        REG_DETECT_CFG: illegal = (pwdata[5:0] == 6'd0) || (pwdata[5:0] > 6'd32);
         default: begin
           unmapped  = !in_drops;
           read_only = in_drops;

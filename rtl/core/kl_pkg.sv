@@ -100,6 +100,7 @@ package kl_pkg;
     logic signed [15:0]     range_offset;
     logic [LANE_W-1:0]      snap_pixel;
     logic                   snap_enable;
+    logic [MEAS_W-1:0]      base_half;
   } kl_param_t;
 
   // Parameter reset values
@@ -116,7 +117,7 @@ package kl_pkg;
     filter_shift: 4'd3,
     thr_k: 8'h40,
     prom_k: 8'h30,
-    keep_k: 8'h50,
+    keep_k: 8'hC0,
     min_height: 20'h00030,
     noise_min: 20'h00010,
     hard_width: 6'd6,
@@ -128,7 +129,8 @@ package kl_pkg;
     range_scale: 16'd38373,
     range_offset: -16'sd8,
     snap_pixel: 4'd0,
-    snap_enable: 1'b0
+    snap_enable: 1'b0,
+    base_half: 6'd8
   };
 
   // Shot tracker flags of one frame
@@ -274,6 +276,7 @@ package kl_pkg;
   localparam logic [11:0] REG_WEATHER_CFG = 12'h068;
   localparam logic [11:0] REG_RANGE_CFG = 12'h06C;
   localparam logic [11:0] REG_SNAP_CFG = 12'h070;
+  localparam logic [11:0] REG_DETECT_CFG = 12'h074;
   localparam logic [11:0] REG_DROP_BASE = 12'h100;
   localparam int REG_DROP_LANE_STRIDE = 32;
 

@@ -4,7 +4,8 @@
 // the centre of its +-32 window. Each later stage reads the same line a fixed number of places
 // further on, so a maximum carries only its own results down the pipeline and a new one can start
 // every cycle. The stages find the nearest higher level on each side, take the side minima in min
-// trees, test the prominence over the higher minimum, and measure width, rise and area at half
+// trees over the part of each side that is both short of that level and within BASE_HALF bins,
+// test the prominence over the higher minimum, and measure width, rise and area at half
 // prominence, the area from two taps of a line of running sums. The noise term of the prominence
 // and keep tests is scaled by the square root of the gain code of the maximum's bin, which rides
 // along the line next to its level. A maximum leaves with its class, protection and the terms of
@@ -15,6 +16,7 @@ module kl_echo_detect
 (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  logic     [MEAS_W-1:0]              base_half,
     input  logic     [MEAS_W-1:0]              hard_width,
     input  logic     [MEAS_W-1:0]              soft_width,
     input  logic     [       7:0]              hard_ratio,
@@ -128,6 +130,7 @@ module kl_echo_detect
   logic [LEVEL_W-1:0] peak_right;
   logic [HALF-1:0] higher_left;
   logic [HALF-1:0] higher_right;
+  logic [HALF-1:0] near_mask;
   logic [HALF-1:0] inside_left;
   logic [HALF-1:0] inside_right;
   logic [HALF/2-1:0][LEVEL_W-1:0] pair_left;
@@ -225,8 +228,21 @@ module kl_echo_detect
     peak_right <= level_line[HALF-1];
   end
 
-  // Stage 1: side ranges up to the nearest higher level, first min level. The ranges are prefix ORs
-  // of the higher flags in log depth, and the pair minima are taken while the ranges settle.
+  // Baseline reach, the distances up to BASE_HALF. We register it because the parameter holds for
+  // a whole frame, which keeps the compare out of the side-range path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      near_mask <= '0;
+    end else begin
+      for (int distance = 1; distance <= HALF; distance++) begin
+        near_mask[distance-1] <= base_half >= MEAS_W'(distance);
+      end
+    end
+  end
+
+  // Stage 1: side ranges up to the nearest higher level and within the baseline reach, first min
+  // level. The ranges are prefix ORs of the higher flags in log depth, and the pair minima are
+  // taken while the ranges settle.
   always_comb begin
     logic [HALF-1:0] blocked_left;
     logic [HALF-1:0] blocked_right;
@@ -236,8 +252,8 @@ module kl_echo_detect
       blocked_left  = blocked_left | (blocked_left << step);
       blocked_right = blocked_right | (blocked_right << step);
     end
-    inside_left  = ~blocked_left;
-    inside_right = ~blocked_right;
+    inside_left  = ~blocked_left & near_mask;
+    inside_right = ~blocked_right & near_mask;
     for (int pair = 0; pair < HALF / 2; pair++) begin
       pair_left[pair] = pair_min(
         inside_left[2*pair+:2],

@@ -240,6 +240,7 @@ module kl_pass2
   kl_echo_detect u_detect (
       .clk              (clk),
       .rst_n            (rst_n),
+      .base_half        (proc.param.base_half),
       .hard_width       (proc.param.hard_width),
       .soft_width       (proc.param.soft_width),
       .hard_ratio       (proc.param.hard_ratio),

@@ -177,6 +177,11 @@ module kl_regs
         writable   = 1'b1;
         read_value = {23'd0, shadow_q.snap_enable, 4'd0, shadow_q.snap_pixel};
       end
+      REG_DETECT_CFG: begin
+        writable   = 1'b1;
+        legal      = (pwdata[5:0] >= 6'd1) && (pwdata[5:0] <= 6'(WINDOW_HALF));
+        read_value = {26'd0, shadow_q.base_half};
+      end
       default: begin
         mapped     = drop_hit;
         read_value = drop_hit ? DATA_W'(drop_value) : '0;
@@ -264,6 +269,7 @@ module kl_regs
             shadow_q.snap_enable <= pwdata[8];
           end
         end
+        REG_DETECT_CFG: shadow_q.base_half <= pwdata[5:0];
         default:        ;
       endcase
     end

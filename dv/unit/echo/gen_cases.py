@@ -6,7 +6,7 @@ Writes OUTDIR/cases.txt, all numbers in decimal:
 
   groups
   per group: name TAP0 TAP1 TAP2 TAP3 SHIFT PROM_K KEEP_K HARD_WIDTH SOFT_WIDTH HARD_RATIO
-             SOFT_RATIO NEAR_BIN RANGE_SCALE RANGE_OFFSET pixels
+             SOFT_RATIO NEAR_BIN RANGE_SCALE RANGE_OFFSET BASE_HALF pixels
   per pixel: name pixel F Q T ambient pileup hold, then 2,048 values of c, 2,048 gain codes g,
              then the number of candidates and one line per candidate: bin frac range clamp peak
              intensity width rise class protected
@@ -38,7 +38,7 @@ DEFAULT = {
     "shift": 3,
     "thr_k": 0x40,
     "prom_k": 0x30,
-    "keep_k": 0x50,
+    "keep_k": 0xC0,
     "min_height": 0x30,
     "noise_min": 0x10,
     "hard_width": 6,
@@ -48,6 +48,7 @@ DEFAULT = {
     "near_bin": 333,
     "range_scale": 38373,
     "range_offset": -8,
+    "base_half": 8,
 }
 
 
@@ -87,7 +88,7 @@ def filter_levels(c, params):
     return y
 
 
-def find_candidates(c, params, floor, q, t, gain=None, seen_gains=None):
+def find_candidates(c, params, floor, q, t, gain=None, seen_gains=None, base_log=None):
     y = filter_levels(c, params)
     gain = [GAIN_UNITY] * BINS if gain is None else gain
 
@@ -100,11 +101,12 @@ def find_candidates(c, params, floor, q, t, gain=None, seen_gains=None):
         if not (level(i - 1) < peak and peak >= level(i + 1) and peak >= t):
             continue
 
-        # Nearest higher value on each side, then the side minima
+        # Nearest higher value on each side, then the side minima up to BASE_HALF bins away
         left = next((j for j in range(i - 1, i - HALF - 1, -1) if level(j) > peak), i - HALF - 1)
         right = next((j for j in range(i + 1, i + HALF + 1) if level(j) > peak), i + HALF + 1)
-        min_left = min(level(j) for j in range(left + 1, i))
-        min_right = min(level(j) for j in range(i + 1, right))
+        reach = params["base_half"]
+        min_left = min(level(j) for j in range(max(left, i - reach - 1) + 1, i))
+        min_right = min(level(j) for j in range(i + 1, min(right, i + reach + 1)))
         base = max(min_left, min_right)
         prom = peak - base
         qg = scaled_noise(q, gain[i])
@@ -123,6 +125,8 @@ def find_candidates(c, params, floor, q, t, gain=None, seen_gains=None):
         area = sum(level(j) for j in range(i - lw + 1, i + rw)) - span * base
         assert 0 <= area < (1 << 32)
         intensity = min(prom, 65535)
+        if base_log is not None:
+            base_log[i] = base
 
         hard = (
             width <= params["hard_width"]
@@ -246,7 +250,7 @@ class Writer:
             fields = [g["name"]] + p["taps"]
             fields += [p[k] for k in ("shift", "prom_k", "keep_k", "hard_width", "soft_width")]
             fields += [p[k] for k in ("hard_ratio", "soft_ratio", "near_bin", "range_scale")]
-            fields += [p["range_offset"], len(g["pixels"])]
+            fields += [p["range_offset"], p["base_half"], len(g["pixels"])]
             lines.append(" ".join(str(f) for f in fields))
             for px in g["pixels"]:
                 head = [px["name"], px["pixel"], px["floor"], px["q"], px["t"], px["ambient"]]
@@ -309,7 +313,7 @@ def directed(w, rng):
     c = flat(amb)
     for j in range(500, 600):
         c[j] += 14.0 + 3.0 * math.sin(j * 1.3) + 2.0 * math.sin(j * 2.9)
-    pulse(c, 640.0, 13.0)
+    pulse(c, 640.0, 24.0)
     kept = w.pixel(g, "ripple_broad_return", to_counts(c), floor, pixel=8)
     assert kept and kept[0]["bin"] in range(638, 643) and kept[0]["protect"], kept
 
@@ -338,15 +342,20 @@ def directed(w, rng):
     kept = w.pixel(edge, "last_bin_dark", to_counts(c), 0, pixel=11, q=0, t=1)
     assert 2047 in {e["bin"] for e in kept}, kept
 
-    # More than eight candidates, of mixed classes and protection
+    # More than eight candidates, of mixed classes and protection. The nine wide and narrow pulses
+    # are measured over the whole window, so that the widest are soft.
     mixed = w.group("mixed_classes", keep_k=0xF0)
-    for name, count, pixel in (("many_candidates", 16, 12), ("nine_candidates", 9, 13)):
+    mixed_wide = w.group("mixed_classes_wide", keep_k=0xF0, base_half=32)
+    for name, count, pixel, group in (
+        ("many_candidates", 16, 12, mixed),
+        ("nine_candidates", 9, 13, mixed_wide),
+    ):
         c = flat(amb)
         for k in range(count):
             centre = 360 + 105 * k + 0.37 * k
             sigma = [0.8, 3.2, 6.0][k % 3]
             pulse(c, centre, 12.0 + 2.5 * k, sigma=sigma, reach=20)
-        kept = w.pixel(mixed, name, to_counts(c), floor, pixel=pixel)
+        kept = w.pixel(group, name, to_counts(c), floor, pixel=pixel)
         assert len({(e["cls"], e["protect"]) for e in kept}) >= 3, kept
 
     # Ties on the key: equal peaks keep bin order
@@ -424,7 +433,7 @@ def boundaries(w):
                 c[start + k] = v
         return c
 
-    g = w.group("window_edges", **ident)
+    g = w.group("window_edges", base_half=32, **ident)
     # Half-level crossing at distance 32 on the left, then on the right
     spots = [(968, [100] + [900] * 31 + [1000, 0])]
     spots.append((1100, [0, 1000] + [900] * 31 + [100]))
@@ -486,6 +495,99 @@ def boundaries(w):
     for j in range(800, 830):
         c[j] = 15000 + 500 * (j - 800)
     w.pixel(g, "sum_saturates", c, 0, q=1, t=1)
+
+
+def baseline_reach(w):
+    """Side minima cut at BASE_HALF: dips on a pedestal, next to a higher level, and a fog flank."""
+    ident = {"taps": [0, 1, 0, 0], "shift": 0}
+    pedestal, peak, dip, deep, higher = 300, 1000, 200, 50, 1100
+    spacing = 60
+    first = 420
+
+    def spikes(count, place):
+        """count spikes on a pedestal, each shaped by place(c, centre, index)."""
+        c = [0] * BINS
+        for j in range(first - HALF - 2, first + spacing * (count - 1) + HALF + 3):
+            c[j] = pedestal
+        centres = [first + spacing * k for k in range(count)]
+        for k, centre in enumerate(centres):
+            c[centre] = peak + 10 * k
+            place(c, centre, k)
+        return c, centres
+
+    for reach in (1, 8, 32):
+        g = w.group(f"base_half_{reach}", base_half=reach, **ident)
+
+        # A dip at distance d on the tested side, a deeper one beside the peak on the other. The
+        # baseline is the dip when d <= BASE_HALF, and the pedestal otherwise.
+        distances = {1, 2, reach - 1, reach, reach + 1, reach + 2, HALF, HALF + 1}
+        distances = sorted(distances & set(range(1, HALF + 2)))
+        assert len(distances) <= CANDS
+        for side in (-1, 1):
+            def place(c, centre, k, side=side):
+                c[centre + side * distances[k]] = dip
+                c[centre - side] = deep
+
+            c, centres = spikes(len(distances), place)
+            name = f"reach_{'left' if side < 0 else 'right'}_{reach}"
+            bases = {}
+            find_candidates(c, g["params"], 0, 1, 1, base_log=bases)
+            kept = w.pixel(g, name, c, 0, q=1, t=1)
+            assert set(centres) <= {e["bin"] for e in kept}, kept
+            for k, centre in enumerate(centres):
+                want = dip if distances[k] <= reach else pedestal
+                assert bases[centre] == want, (name, distances[k], bases[centre], want)
+
+        # A higher level at distance h ends the side before BASE_HALF does when h <= BASE_HALF + 1,
+        # so the dip just inside it counts, and a lower one just beyond it never does
+        heights = [h for h in (reach, reach + 1, reach + 2, 2) if 2 <= h <= HALF]
+        heights = sorted(set(heights))
+        for side in (-1, 1):
+            def place(c, centre, k, side=side):
+                h = heights[k]
+                c[centre + side * h] = higher + 10 * k
+                c[centre + side * (h - 1)] = dip
+                if h < HALF:
+                    c[centre + side * (h + 1)] = deep
+                c[centre - side] = deep
+
+            c, centres = spikes(len(heights), place)
+            name = f"reach_higher_{'left' if side < 0 else 'right'}_{reach}"
+            bases = {}
+            find_candidates(c, g["params"], 0, 1, 1, base_log=bases)
+            kept = w.pixel(g, name, c, 0, q=1, t=1)
+            assert set(centres) <= {e["bin"] for e in kept}, kept
+            for k, centre in enumerate(centres):
+                want = dip if heights[k] - 1 <= reach else pedestal
+                assert bases[centre] == want, (name, heights[k], bases[centre], want)
+
+    # A narrow target on a flat fog pedestal and on the flank of a fog return, with the default
+    # filter. Within eight bins the baseline is the fog, so the target stays narrow and hard. Over
+    # the whole window it is the clear air, and the half level falls on the fog.
+    amb = 2.0
+    floor = int(amb * 16)
+    c = flat(amb)
+    for j in range(600, 640):
+        c[j] += 20.0
+    pulse(c, 620.0, 20.0)
+    for j in range(1200, BINS):
+        c[j] += 30.0 * math.exp(-(j - 1200) / 40.0)
+    for j in range(1185, 1200):
+        c[j] += 30.0 * (j - 1185) / 15.0
+    pulse(c, 1218.0, 20.0)
+    fog = to_counts(c)
+    found = {}
+    for reach in (1, 8, 32):
+        g = w.group(f"pedestal_{reach}", base_half=reach)
+        kept = w.pixel(g, f"pedestal_{reach}", fog, floor, pixel=reach % 16)
+        for target in (620, 1218):
+            near = [e for e in kept if abs(e["bin"] - target) <= 2]
+            found[reach, target] = near[0] if near else None
+    for target in (620, 1218):
+        narrow, wide = found[8, target], found[32, target]
+        assert narrow and narrow["cls"] == CLASS_HARD and narrow["width"] <= DEFAULT["hard_width"]
+        assert wide and wide["cls"] != CLASS_HARD, wide
+        assert wide["width"] > narrow["width"], (narrow, wide)
 
 
 def exact_ranges(w):
@@ -693,6 +795,7 @@ def random_group(w, rng, index, pixels, gain_rng):
         "near_bin": rng.randrange(BINS),
         "range_scale": rng.randrange(1 << 16),
         "range_offset": rng.randrange(-(1 << 15), 1 << 15),
+        "base_half": rng.choice((1, 8, 32, rng.randrange(1, HALF + 1))),
     }
     if rng.random() < 0.5:
         params.update({k: DEFAULT[k] for k in ("taps", "shift", "hard_width", "soft_width")})
@@ -738,6 +841,7 @@ def main():
     extremes(w, rng)
     boundaries(w)
     exact_ranges(w)
+    baseline_reach(w)
     # The gain cases draw from their own generator, so the other cases stay as they were
     gain_rng = random.Random(args.seed + 1000)
     gains(w, gain_rng)

@@ -132,10 +132,10 @@ module tb_kl_pass2;
       group_case grp = new();
       kl_param_t param = PARAM_RESET;
       int shift, prom_k, keep_k, hard_width, soft_width, hard_ratio, soft_ratio, near_bin;
-      int range_scale, range_offset;
+      int range_scale, range_offset, base_half;
       if ($fscanf(
               fd,
-              "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               grp.name,
               taps[0],
               taps[1],
@@ -151,8 +151,9 @@ module tb_kl_pass2;
               near_bin,
               range_scale,
               range_offset,
+              base_half,
               npixels
-          ) != 16) begin
+          ) != 17) begin
         $fatal(1, "FAIL: bad group line in %s", path);
       end
       for (int k = 0; k < 4; k++) begin
@@ -168,6 +169,7 @@ module tb_kl_pass2;
       param.near_bin = BIN_W'(near_bin);
       param.range_scale = 16'(range_scale);
       param.range_offset = 16'(range_offset);
+      param.base_half = MEAS_W'(base_half);
       grp.param = param;
       for (int p = 0; p < npixels; p++) begin
         pixel_case px = new();

@@ -32,6 +32,7 @@ module tb_kl_regs;
 
   logic [31:0] rd[2];
   logic err[2];
+  logic [31:0] bad_base_half[5] = '{32'h0, 32'h21, 32'h3F, 32'hFFFF_FFC0, 32'h0000_0061};
 
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      input logic [3:0] strb = 4'hF);
@@ -96,20 +97,22 @@ module tb_kl_regs;
     rd_expect(REG_SHOT_CFG, 32'h00010004, 32'h00010004);
     rd_expect(REG_PILEUP_CFG, 8, 8);
     rd_expect(REG_TAPS, 32'h01030301, 32'h01030301);
-    rd_expect(REG_FILTER, 32'h50304003, 32'h50304003);
+    rd_expect(REG_FILTER, 32'hC0304003, 32'hC0304003);
     rd_expect(REG_MIN_HEIGHT, 32'h30, 32'h30);
     rd_expect(REG_NOISE_MIN, 32'h10, 32'h10);
     rd_expect(REG_CLASS_CFG, 32'hA0500C06, 32'hA0500C06);
     rd_expect(REG_WEATHER_CFG, 32'h0004014D, 32'h0004014D);
     rd_expect(REG_RANGE_CFG, 32'hFFF895E5, 32'hFFF895E5);
     rd_expect(REG_SNAP_CFG, 0, 0);
+    rd_expect(REG_DETECT_CFG, 8, 8);
     check(ctrl_if[0].shadow == PARAM_RESET, "shadow reset equals PARAM_RESET");
     check(ctrl_if[1].shadow == PARAM_RESET, "shadow reset equals PARAM_RESET (minimal)");
 
     // Unmapped
     rd_expect(12'h034, 0, 0, 1);
     rd_expect(12'h03C, 0, 0, 1);
-    rd_expect(12'h074, 0, 0, 1);
+    rd_expect(12'h078, 0, 0, 1);
+    rd_expect(12'h07C, 0, 0, 1);
     rd_expect(12'h0FC, 0, 0, 1);
     rd_expect(12'h114, 0, 0, 1);
     rd_expect(12'h11C, 0, 0, 1);
@@ -164,6 +167,17 @@ module tb_kl_regs;
     wr_expect(REG_SNAP_CFG, 32'hFFFF_FFFF, 0);
     rd_expect(REG_SNAP_CFG, 32'h10F, 0);
     check(ctrl_if[0].shadow.snap_enable && ctrl_if[0].shadow.snap_pixel == 15 && !ctrl_if[1].shadow.snap_enable, "snap");
+    wr_expect(REG_DETECT_CFG, 32'hFFFF_FFE0, 0);
+    rd_expect(REG_DETECT_CFG, 32'h20, 32'h20);
+    check(ctrl_if[0].shadow.base_half == 32 && ctrl_if[1].shadow.base_half == 32, "base_half 32");
+    wr_expect(REG_DETECT_CFG, 32'h0000_0001, 0);
+    rd_expect(REG_DETECT_CFG, 32'h1, 32'h1);
+    foreach (bad_base_half[k]) wr_expect(REG_DETECT_CFG, bad_base_half[k], 1);
+    wr_expect(REG_DETECT_CFG, 32'h0000_0011, 1, 4'h1);
+    rd_expect(REG_DETECT_CFG, 32'h1, 32'h1);
+    check(ctrl_if[0].shadow.base_half == 1 && ctrl_if[1].shadow.base_half == 1, "base_half kept");
+    wr_expect(REG_DETECT_CFG, 32'h0000_0011, 0);
+    rd_expect(REG_DETECT_CFG, 32'h11, 32'h11);
 
     // Read-only registers
     for (int a = 'h4; a <= 'h30; a += 4) if (a != 'hC && a != 'h10) wr_expect(a, 32'h1, 1);
