@@ -14,15 +14,15 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[DEPTH];
 
-  // Write with bit mask
-  always_ff @(posedge wclk) begin
+  // Write with bit mask, a plain always so that a testbench can load the array
+  always @(posedge wclk) begin
     if (wen_in) begin
       mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
     end
   end
 
   // Read, undefined when the same word is written in that cycle
-  always_ff @(posedge rclk) begin
+  always @(posedge rclk) begin
     if (ren_in) begin
       if (wen_in && (waddr_in == raddr_in)) begin
         rdata_out <= 'x;
