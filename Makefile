@@ -13,7 +13,7 @@ SIM_F       := rtl/kl_sim.f
 TB_F        := dv/tb/tb.f
 BUILDS      := default minimal
 
-.PHONY: all lint test elab unit top clean
+.PHONY: all lint test elab unit top clean formal summary weather-score model-selftest
 all: lint test elab
 
 # Lint: Verilator -Wall and slang on each shipped build
@@ -48,27 +48,74 @@ unit-%:
 	  || { tail -40 $(BUILD)/unit/$*/sim.log; exit 1; }
 	@grep -E "passed|PASS" $(BUILD)/unit/$*/sim.log | tail -2
 
-# Top-level tests: simulate, then check against the reference model
-TOP_TESTS := smoke frames burst skip
-TOP_RUNS  := $(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s)))
+# Top-level tests: simulate, then check against the reference model. A run named in
+# KNOWN_FAIL is reported but does not fail the target; the README lists each with its reason.
+TOP_TESTS := smoke frames burst skip zero_loss ids parity_all hot window_limits sun_pileup \
+             range_limits ranging worst_time fog_target fog_merge rain_first night_rain \
+             overrun_apb overrun_release one_shot token_five enable_clear snap_stall reset_mid regs
+MIN_TESTS := smoke frames fog_target rain_first
+WEATHER_SEEDS := 1 2
+KNOWN_FAIL :=
+MIN_PARAMS := -G PILEUP_EN=0 -G WEATHER_EN=0 -G SNAPSHOT_EN=0
+
+TOP_RUNS  := $(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s))) \
+             $(foreach s,$(WEATHER_SEEDS),weather.$(s)) \
+             $(foreach t,$(MIN_TESTS),$(foreach s,$(SEEDS),min-$(t).$(s)))
 top: $(addprefix top-,$(TOP_RUNS))
 
+# $(1) run name, $(2) extra simulator options
+define top_run
+	@mkdir -p $(BUILD)/top/$(1)
+	@name=$(1); run=$${name#min-}; test=$${run%.*}; seed=$${run##*.}; dir=$(BUILD)/top/$(1); \
+	rm -f $$dir/status; \
+	if $(call sim_run,$(TB_F),kl_tb,$$seed,$(2) +test=$$test +seed=$$seed \
+	     +scene=$$dir/scene.txt +records=$$dir/records.txt +hist=$$dir/hist.txt \
+	     +snap=$$dir/snap.txt,$$dir/sim.log) \
+	   && $(PYTHON) dv/model/kl_check.py --scene $$dir/scene.txt --records $$dir/records.txt \
+	     --hist $$dir/hist.txt --snap $$dir/snap.txt --rms-limit 0.1 --latency-limit 34000 \
+	     --report $$dir/check.txt > $$dir/check.log 2>&1; then \
+	  echo PASS > $$dir/status; echo "PASS $$name: $$(tail -1 $$dir/check.log)"; \
+	elif echo " $(KNOWN_FAIL) " | grep -q " $$name "; then \
+	  echo KNOWN > $$dir/status; echo "KNOWN FAIL $$name (see the README)"; \
+	else \
+	  echo FAIL > $$dir/status; echo "FAIL $$name"; grep -h -E "Error|error|FAIL|MISMATCH" \
+	    $$dir/sim.log $$dir/check.log 2>/dev/null | head -20; exit 1; fi
+endef
+
+top-min-%:
+	$(call top_run,min-$*,$(MIN_PARAMS))
+
 top-%:
-	@mkdir -p $(BUILD)/top/$*
-	@test=$(word 1,$(subst ., ,$*)); seed=$(word 2,$(subst ., ,$*)); dir=$(BUILD)/top/$*; \
-	$(call sim_run,$(TB_F),kl_tb,$$seed,+test=$$test +seed=$$seed +scene=$$dir/scene.txt \
-	  +records=$$dir/records.txt +hist=$$dir/hist.txt +snap=$$dir/snap.txt,$$dir/sim.log) \
-	  || { tail -40 $$dir/sim.log; exit 1; }
-	$(PYTHON) dv/model/kl_check.py --scene $(BUILD)/top/$*/scene.txt \
-	  --records $(BUILD)/top/$*/records.txt --hist $(BUILD)/top/$*/hist.txt \
-	  --snap $(BUILD)/top/$*/snap.txt --rms-limit 0.1 --latency-limit 34000 \
-	  --report $(BUILD)/top/$*/check.txt
+	$(call top_run,$*,)
+
+# Weather targets over the weather seeds
+weather-score: $(foreach s,$(WEATHER_SEEDS),top-weather.$(s))
+	$(PYTHON) dv/model/kl_weather_score.py \
+	  $(foreach s,$(WEATHER_SEEDS),--scene $(BUILD)/top/weather.$(s)/scene.txt \
+	  --records $(BUILD)/top/weather.$(s)/records.txt) | tee $(BUILD)/weather_score.txt | tail -8
+
+# Proofs of the accumulator at 2 lanes and 16 bins (prove: k-induction, sum: bounded to depth 14)
+FORMAL_TASKS := prove cover sum
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	cd formal && sby -f -d ../$(BUILD)/formal/$* kl_hist.sby $* > ../$(BUILD)/formal/$*.log 2>&1 \
+	  || { tail -20 ../$(BUILD)/formal/$*.log; exit 1; }
+	@grep -h "DONE" $(BUILD)/formal/$*.log | tail -1
 
 model-selftest:
 	$(PYTHON) dv/model/test_model.py
 
-test: model-selftest unit top
-	@echo "all tests passed"
+# Closing count of every run
+summary:
+	@pass=0; fail=0; known=0; for f in $(BUILD)/top/*/status; do case $$(cat $$f) in \
+	  PASS) pass=$$((pass+1));; KNOWN) known=$$((known+1));; *) fail=$$((fail+1));; esac; done; \
+	echo "top-level runs: $$known known failures listed in the README"; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+test: model-selftest unit top weather-score
+	@$(MAKE) -s summary
 
 clean:
 	rm -rf $(BUILD)
