@@ -145,8 +145,11 @@ Reset
 ~~~~~
 
 While ``rst_n`` is low, every output is low (``pready_o`` included), lane inputs and strobes are ignored
-and nothing is counted. In the first cycle after ``rst_n`` rises, the APB port answers, and lane events
-and strobes are taken in (events are dropped as out of window, because no frame can be open yet).
+and nothing is counted. Lane events and strobes are taken in from the first edge at which ``rst_n`` is
+high (events are dropped as out of window, because no frame can be open yet). ``pready_o`` comes from a
+register that reset clears, so an APB access whose setup phase is at that first edge completes at the
+next edge with no wait state, like any other, while an access phase already under way when reset ends
+completes one edge later, at the second edge.
 
 The histogram RAMs are not reset. After reset the block writes zero into both banks of every lane, which
 takes 512 cycles. ``STATUS.INIT_DONE`` rises when that is finished. ``CTRL.ENABLE`` has no effect before
@@ -206,8 +209,9 @@ Frame attribution
 
 Every event belongs to the frame that is open in its cycle. An event in the same cycle as a strobe
 belongs to the state after that strobe, so when the strobe closes one frame and opens the next, the event
-is the new frame's. An event in a cycle where no frame is open is dropped as out of window, and its drop
-is counted in the drop count of the next frame to open. Each frame's per-lane drop count is the number of
+is the new frame's. An event in a cycle where no frame is open is dropped (as out of window, or for
+parity, which comes first), and its drop is counted in the drop count of the next frame to open.
+``STAT_CLEAR`` clears the statistics registers only, not these per-frame counts. Each frame's per-lane drop count is the number of
 its lane's dropped events, over all five reasons, saturating at 4,095.
 
 Shots and frames
@@ -463,7 +467,7 @@ every pixel) is tested:
 * Otherwise, with no previous frame, the candidate is reported as uncertain instead of soft.
 
 A previous frame exists when the last frame processed was this frame's number minus one and ``ENABLE``
-has not been cleared since (a reset also ends it). The previous-frame memory takes the soft bits as pass 2
+has not been cleared since that previous frame opened (a reset also ends it). The previous-frame memory takes the soft bits as pass 2
 set them, before any change to uncertain, and includes suppressed candidates. A protected soft candidate
 that is neither fog nor rain is reported as uncertain when there is no previous frame, like any other.
 The NO_PREV flag is reported in both builds. The previous-frame memory keeps the bins and soft bits of all candidates of
@@ -752,7 +756,8 @@ set.
      - [11:0] drops of lane l (0 to 15) for reason r (0 parity, 1 window, 2 hot, 3 overrun, 4 FIFO)
 
 An illegal value is a SHOTS_PER_FRAME outside 1 to 400, a SPAD_COUNT outside 1 to 16, a FOG_K outside
-1 to 16 or a BASE_HALF outside 1 to 32. The reset value of KEEP_K, 12.0, keeps noise maxima on dense
+1 to 16 or a BASE_HALF outside 1 to 32. STATUS follows the block's state a few cycles late: FRAME_OPEN
+changes within four cycles of the strobe or write that opens or closes the frame. The reset value of KEEP_K, 12.0, keeps noise maxima on dense
 fog and weak raindrops out of the keep guard while every hard target of peak SNR 12 or more stays
 protected (``make weather-score``). ``STATUS.TOKENS`` and ``STATUS.PROCESSING`` are for debug and have no fixed timing.
 

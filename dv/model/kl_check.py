@@ -191,7 +191,9 @@ def check_segment(chk, seg_index, segment, beats, hist_rows, snap_rows, stats):
                 chk.case(key, frame.number, index, "pixel order", index, pixel)
             compare_record(chk, key, result, index, seen_beats)
         chk.passed.add(key)
-        if len(recs) == km.LANES and not result.dropped:
+        if len(recs) == km.LANES and not result.dropped and dropped:
+            stats["latency_overrun"].append((frame.number, recs[-1][0] - frame.last_strobe))
+        elif len(recs) == km.LANES and not result.dropped:
             stats["latency"].append((frame.number, recs[-1][0] - frame.last_strobe))
         elif len(recs) == km.LANES:
             stats["latency_dropped"].append((frame.number, recs[-1][0] - frame.last_strobe))
@@ -221,7 +223,7 @@ def check_segment(chk, seg_index, segment, beats, hist_rows, snap_rows, stats):
         last_read = check_hist(chk, seg_index, closed, dropped, checked, hist_rows)
     check_overrun(chk, seg_index, closed, dropped, checked, last_read)
     if snap_rows is not None:
-        check_snap(chk, seg_index, closed, dropped, checked, snap_rows)
+        check_snap(chk, seg_index, closed, dropped, checked, snap_rows, segment.cut_by_reset)
     check_float(chk, seg_index, closed, dropped, checked, stats)
 
 
@@ -328,7 +330,7 @@ def check_hist(chk, seg_index, closed, dropped, checked, rows):
     return last_read
 
 
-def check_snap(chk, seg_index, closed, dropped, checked, rows):
+def check_snap(chk, seg_index, closed, dropped, checked, rows, cut=False):
     snaps = []
     current = []
     for edge, data, last in rows:
@@ -343,7 +345,10 @@ def check_snap(chk, seg_index, closed, dropped, checked, rows):
         chk.fail_other(f"segment {seg_index}: snapshot beats in a build without snapshots")
         return
     if wanted and not snaps:
-        chk.fail_other(f"segment {seg_index}: {len(wanted)} snapshots expected, none sent")
+        if cut:
+            chk.say(f"NOTE segment {seg_index}: no complete snapshot before reset")
+        else:
+            chk.fail_other(f"segment {seg_index}: {len(wanted)} snapshots expected, none sent")
         return
     position = 0
     for beats in snaps:
@@ -433,7 +438,8 @@ def main(argv=None):
 
     segments = km.run_scene(scene)
     chk.segments = segments
-    stats = {"latency": [], "latency_dropped": [], "range_error": [], "not_peak": 0}
+    stats = {"latency": [], "latency_overrun": [], "latency_dropped": [], "range_error": [],
+             "not_peak": 0}
     rec_parts = split_by_segment(segments, rec_rows)
     hist_parts = split_by_segment(segments, hist_rows) if hist_rows else None
     snap_parts = split_by_segment(segments, snap_rows) if snap_rows is not None else None
@@ -474,6 +480,12 @@ def finish(chk, args, stats):
             out.append(f"latency max {worst} cycles, {over} frame(s) above {LATENCY_TARGET}")
             if args.latency_limit is not None and worst > args.latency_limit:
                 chk.fail_other(f"latency {worst} above {args.latency_limit}")
+        if stats["latency_overrun"]:
+            # An overrun means frames waited for a bank or the output was held back, and the
+            # processing target is stated for frames that do neither
+            out.append("bank frames of segments with overrun, not held to the latency limit "
+                       "(cycles): " + " ".join(f"{number}:{cycles}" for number, cycles
+                                               in stats["latency_overrun"]))
         if stats["latency_dropped"]:
             out.append("dropped frames, last shot to last record (cycles): " + " ".join(
                 f"{number}:{cycles}" for number, cycles in stats["latency_dropped"]))

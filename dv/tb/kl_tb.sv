@@ -112,6 +112,11 @@ module kl_tb #(
   bit                     check_latency = 0;
   bit                     expect_snapshots = 0;
 
+  // Set by tests that drop frames or reset in mid-test
+  int                     expected_overruns = 0;
+  int unsigned            expected_overrun_drops[LANES] = '{default: 0};
+  int unsigned            drains_before = 0;
+
   // Inputs change at the falling edge, so each is sampled at the next rising edge
   always @(negedge clk) begin
     if (stim != null) begin
@@ -436,7 +441,7 @@ module kl_tb #(
                }, "BUILD");
     expect_reg(REG_STATUS, 32'h3, 32'h1, "STATUS");
     expect_reg(REG_FRAME_COUNT, 32'hfff, 32'(frames), "FRAME_COUNT");
-    expect_reg(REG_OVERRUN_COUNT, 32'hfff, 32'h0, "OVERRUN_COUNT");
+    expect_reg(REG_OVERRUN_COUNT, 32'hfff, 32'(expected_overruns), "OVERRUN_COUNT");
     expect_reg(REG_MISSING_COUNT, 32'hfff, 32'(stim.tracker.missing), "MISSING_COUNT");
     expect_reg(REG_DUP_COUNT, 32'hfff, 32'(stim.tracker.repeats), "DUP_COUNT");
     expect_reg(REG_ID_ERROR_COUNT, 32'hfff, 32'(stim.tracker.id_errors), "ID_ERROR_COUNT");
@@ -447,11 +452,13 @@ module kl_tb #(
       string name = $sformatf("DROP[%0d]", lane);
       if (parity_errors > 0) parity_seen = 1;
       expect_reg(base + 12'(4 * DROP_PARITY), 32'hfff, 32'(parity_errors), {name, "[parity]"});
-      expect_reg(base + 12'(4 * DROP_OVERRUN), 32'hfff, 32'h0, {name, "[overrun]"});
+      expect_reg(base + 12'(4 * DROP_OVERRUN), 32'hfff, 32'(expected_overrun_drops[lane]),
+                 {name, "[overrun]"});
       expect_reg(base + 12'(4 * DROP_FIFO), 32'hfff, 32'h0, {name, "[fifo]"});
     end
     read_reg(REG_IRQ_STATUS, irq_status);
-    if (irq_status[IRQ_FRAME_DONE] !== (frames > 0) || irq_status[IRQ_OVERRUN] !== 1'b0 ||
+    if (irq_status[IRQ_FRAME_DONE] !== (frames > 0) ||
+        irq_status[IRQ_OVERRUN] !== (expected_overruns > 0) ||
         irq_status[IRQ_PARITY] !== parity_seen ||
         irq_status[IRQ_HOT] !== 1'b0 || irq_status[IRQ_SNAPSHOT] !== (snap_check.snapshots > 0) ||
         irq_status[IRQ_SHOT_ID] !== (stim.tracker.missing + stim.tracker.repeats +
@@ -470,9 +477,13 @@ module kl_tb #(
 
     // Every bank frame drains one bank completely
     if (!u_dut.u_hist_mon.drains_complete()) report_error("a bank drain was left unfinished");
-    if (u_dut.u_hist_mon.drained_banks() != frames) begin
+    if (u_dut.u_hist_mon.drained_banks() - drains_before != frames - expected_overruns) begin
       report_error($sformatf(
-                   "%0d bank drains for %0d frames", u_dut.u_hist_mon.drained_banks(), frames));
+                   "%0d bank drains for %0d frames, %0d of them dropped",
+                   u_dut.u_hist_mon.drained_banks() - drains_before,
+                   frames,
+                   expected_overruns
+                   ));
     end
 
     $fwrite(scene_fd, "end %0d\n", edge_count - 1);
@@ -488,6 +499,7 @@ module kl_tb #(
   `include "kl_tests_corner.svh"
 
   initial begin
+    bit    handled;
     string scene_name;
     string rec_name;
     string snap_name;
@@ -543,7 +555,7 @@ module kl_tb #(
       "burst":  test_burst();
       "skip":   test_skip();
       default: begin
-        bit handled = 0;
+        handled = 0;
         run_weather_test(test_name, handled);
         if (!handled) run_control_test(test_name, handled);
         if (!handled) run_corner_test(test_name, handled);
