@@ -1,0 +1,121 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases
+through it and reported only faults they could show. A second reading of the plan and the requirements
+added the cases marked R. Each row gives the failing case, its severity, the fix now in the design and
+the specification, and the test or run that covers it. Tests are ``make top-NAME.SEED`` runs checked
+against the reference model unless marked as a unit test or an assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - Noise ripple on dense fog gives 16 to 25 maxima above threshold, so a protected car behind it is
+       ninth or lower and never reaches the classifier.
+     - high
+     - Prominence test against a local baseline. Class and protection are known at detection, and the
+       list is ranked by protection, class, then peak.
+     - echo unit test (ripple on a broad return), ``fog_target``, ``weather``
+   * - DR2
+     - A target of 12 counts on fog at 16 has no half-level crossing within 32 bins. Its width reads 37,
+       so it is classed soft and suppressed.
+     - high
+     - Width and rise time at half prominence over the local baseline, area above it.
+     - echo unit test (target on a fog tail), ``fog_merge``
+   * - DR3
+     - In the first frame after enable in rain, four isolated soft returns kept as uncertain outrank a
+       protected car, which is dropped.
+     - high
+     - Protected candidates take slots first, then the list ranking. Overflow is flagged.
+     - weather unit test (slot reassignment), ``rain_first``, keep-guard assertion
+   * - DR4
+     - With output held back, frame k+1 drains while frame k's candidates wait and overwrites them.
+       One-shot frames push the token queue past four.
+     - high
+     - A bank is freed only after the formatter has taken its frame's last pixel result. Assertion on
+       the queue bound.
+     - ``overrun_apb``, ``one_shot``, token queue assertion
+   * - DR5
+     - Strobes 63 and 64 are lost and 65 arrives. Their events are in frame n's bank but their count goes
+       to frame n+1, so D reaches zero and empty bins clamp to full scale.
+     - high
+     - Missed shots before a strobe belong to the open frame, whose span may pass the frame length
+       (flagged). The new frame starts at span one. c = 0 when h = 0.
+     - ``skip``, ``sun_pileup``
+   * - DR6
+     - ID 0x1E then 0x1D reads as a skip of 255 and closes the frame early.
+     - medium
+     - Programmable maximum skip. A larger or backward distance is an ID error that adds one shot and
+       resynchronizes.
+     - ``skip``, ``ids``
+   * - DR7
+     - A frozen shot ID makes every strobe a repeat, so the frame never closes and no record appears.
+     - high
+     - Every strobe counts as a shot. A repeat is only flagged and counted.
+     - ``ids``
+   * - DR8
+     - After an overrun the laser pauses. The dropped run never ends, so its closed frames' records are
+       never sent.
+     - high
+     - The formatter writes every closed frame of a run as it reaches the token, with the totals so far
+       in the last frame written.
+     - ``overrun_release``
+   * - DR9
+     - Offset 3 bins and an echo at bin 1 wrap the range to 524 m. Bin 2,047 with a large scale wraps to
+       a short range.
+     - medium
+     - Signed wide range computation, clamped to the 20-bit field with a flag.
+     - echo unit test (offset and scale limits), ``range_limits``
+   * - DR10
+     - 128 soft candidates compared through a one-read RAM take 16,384 cycles, 37,540 in all against
+       34,000.
+     - high
+     - Bin, soft and valid bits of all entries in flops, one probe against all 128 per cycle.
+     - ``worst_time``
+   * - R1
+     - In full sun with one SPAD, by bin 576 only 0.2 shots are live, so the floor is 0 and one late
+       photon with D = 2 gives c = 44, a protected false target.
+     - high
+     - Below a programmable D the pixel is cut off: c = 0, the block and later ones leave the floor, and
+       the pixel is flagged as piled up.
+     - Coates unit test (cut-off), ``sun_pileup``
+   * - R2
+     - With a slow sink, the sequence 2, run 3, 4, run 5, 6, run 7 needs five tokens, so a four-entry
+       queue loses a frame's records.
+     - high
+     - The queue is eight deep and a bank frame's token retires when its bank is freed. The assertion
+       bound is five.
+     - ``token_five``, token queue assertion
+   * - R3
+     - Clearing ENABLE in mid-frame leaves the open bank ACCUMULATING forever, or mixes shots from before
+       and after the pause.
+     - high
+     - Clearing ENABLE closes the open frame at once with the short flag, and it is reported normally.
+     - ``enable_clear``
+   * - R4
+     - A stalled snapshot sink stalls the engine that holds the pixel, so the bank is never released and
+       the record stream stops.
+     - high
+     - The snapshot has a buffer for a whole histogram. If it is still busy, the next snapshot is skipped
+       and flagged. The engines never stall.
+     - ``snap_stall``
+   * - R5
+     - At night the floor is 0, so a 6-count raindrop four bins wide passes any SNR test and is
+       protected.
+     - high
+     - The SNR and prominence tests use the square root of max(floor, ``NOISE_MIN``).
+     - ``night_rain``
+   * - R6
+     - Two sections of the plan disagree on whether a dropped run waits for its end before its records
+       are sent.
+     - medium
+     - The formatter sends each closed frame of a run without waiting. Which records carry the drop
+       totals is stated in the specification.
+     - ``overrun_release``
