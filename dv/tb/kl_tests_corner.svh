@@ -939,6 +939,8 @@ task automatic test_worst_time();
   check_latency = 1;
   pick = rng.fork_stream();
   configure(16, 0, BINS - 1, 0);
+  // The widest baseline window, so that every wide return stays a soft candidate
+  write_reg(REG_DETECT_CFG, 32'd32);
   if (SNAPSHOT_EN != 0) begin
     snap_check.pixel = pick.below(LANES);
     expect_snapshots = 1;
