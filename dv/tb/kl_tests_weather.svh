@@ -280,9 +280,9 @@ task automatic test_rain_first();
         scene.add_raindrop(pixel, bin, 0.3, 0, FrameShots - 1, 0.8);
       end
     end
-    scene.add_hard(car_pixel, car_bin, 0.35);
+    scene.add_hard(car_pixel, car_bin, 1.0);
     foreach (spray_bins[frame][index]) begin
-      scene.add_raindrop(car_pixel, spray_bins[frame][index], 2.0, 0, FrameShots - 1, 5.0);
+      scene.add_raindrop(car_pixel, spray_bins[frame][index], 3.0, 0, FrameShots - 1, 5.0);
     end
     plan_frame(scene, 0);
   end
