@@ -7,13 +7,14 @@ JOBS    ?= $(shell nproc)
 
 include tools/tools.mk
 include tools/synth.mk
+include dv/cov/coverage.mk
 
 RTL_F       := rtl/kl.f
 SIM_F       := rtl/kl_sim.f
 TB_F        := dv/tb/tb.f
 BUILDS      := default minimal
 
-.PHONY: all lint test elab unit top clean formal summary weather-score model-selftest
+.PHONY: all lint test elab unit top clean formal summary weather-score model-selftest mutants
 all: lint test elab
 
 # Lint: Verilator -Wall and slang on each shipped build
@@ -57,6 +58,7 @@ MIN_TESTS := smoke frames fog_target rain_first
 WEATHER_SEEDS := 1 2
 KNOWN_FAIL :=
 MIN_PARAMS := -G PILEUP_EN=0 -G WEATHER_EN=0 -G SNAPSHOT_EN=0
+CHECK_FLAGS := --rms-limit 0.1 --latency-limit 34000
 
 TOP_RUNS  := $(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s))) \
              $(foreach s,$(WEATHER_SEEDS),weather.$(s)) \
@@ -72,7 +74,7 @@ define top_run
 	     +scene=$$dir/scene.txt +records=$$dir/records.txt +hist=$$dir/hist.txt \
 	     +snap=$$dir/snap.txt,$$dir/sim.log) \
 	   && $(PYTHON) dv/model/kl_check.py --scene $$dir/scene.txt --records $$dir/records.txt \
-	     --hist $$dir/hist.txt --snap $$dir/snap.txt --rms-limit 0.1 --latency-limit 34000 \
+	     --hist $$dir/hist.txt --snap $$dir/snap.txt $(CHECK_FLAGS) \
 	     --report $$dir/check.txt > $$dir/check.log 2>&1; then \
 	  echo PASS > $$dir/status; echo "PASS $$name: $$(tail -1 $$dir/check.log)"; \
 	elif echo " $(KNOWN_FAIL) " | grep -q " $$name "; then \
@@ -103,6 +105,10 @@ formal-%:
 	cd formal && sby -f -d ../$(BUILD)/formal/$* kl_hist.sby $* > ../$(BUILD)/formal/$*.log 2>&1 \
 	  || { tail -20 ../$(BUILD)/formal/$*.log; exit 1; }
 	@grep -h "DONE" $(BUILD)/formal/$*.log | tail -1
+
+# One-line RTL faults from the committed table, each run on a copy against its test
+mutants:
+	$(PYTHON) dv/mutants/kl_mutants.py run --jobs $(JOBS)
 
 model-selftest:
 	$(PYTHON) dv/model/test_model.py

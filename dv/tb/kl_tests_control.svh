@@ -925,12 +925,14 @@ task automatic ctl_saturation();
   write_reg(REG_IRQ_STATUS, 32'h7f);
 endtask
 
+// Read-write register and the bits that hold what is written
+typedef struct {
+  logic [11:0] address;
+  logic [31:0] pattern;
+  logic [31:0] mask;
+} ctl_rw_t;
+
 task automatic test_regs();
-  typedef struct {
-    logic [11:0] address;
-    logic [31:0] pattern;
-    logic [31:0] mask;
-  } ctl_rw_t;
   ctl_rw_t rw_list[$];
   logic [11:0] unmapped[$] = '{
       12'h034,

@@ -1,0 +1,112 @@
+# Line and branch coverage of the RTL with Verilator over the unit and top-level tests
+
+COV_MK := $(lastword $(MAKEFILE_LIST))
+
+ifndef COV_MK_LOADED
+COV_MK_LOADED := 1
+COV_MAIN_MK   := $(firstword $(MAKEFILE_LIST))
+
+COV_DIR       ?= $(or $(BUILD),build)/cov
+COV_JOBS      ?= $(or $(JOBS),$(shell nproc))
+COV_TARGET    ?= 90
+VERILATOR     ?= verilator
+VERILATOR_COV ?= verilator_coverage
+
+# One model per build, compiled at -O2 or lower for the host's generic architecture
+COV_VFLAGS ?= --binary --timing --timescale 1ns/1ps --coverage-line --assert \
+              -Wno-fatal -Wno-lint -Wno-style --build-jobs $(COV_JOBS) \
+              -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+COV_MIN_PARAMS ?= $(or $(subst -G ,-G,$(MIN_PARAMS)),-GPILEUP_EN=0 -GWEATHER_EN=0 -GSNAPSHOT_EN=0)
+COV_CHECK_FLAGS ?= $(CHECK_FLAGS)
+
+# Runs: the top-level list of the Makefile (min- runs use the minimal build) and every unit
+COV_TOP_RUNS  ?= $(or $(TOP_RUNS),$(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s))))
+# The echo finder's bench is left out: under Verilator 5.052 its hand-over valid, set in the same
+# time step as the previous call clears it, stays low, so the bench stalls after the first pixel.
+# The simulator runs it in make test.
+COV_UNITS     ?= $(filter-out echo,$(UNITS))
+COV_RUN_DIRS   = $(addprefix $(COV_DIR)/run/top-,$(COV_TOP_RUNS)) \
+                 $(addprefix $(COV_DIR)/run/unit-,$(COV_UNITS))
+
+COV_SOURCES := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv rtl/*/*/*.f rtl/*/*/*.sv)
+COV_TB_SRC  := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
+
+.PHONY: coverage cov-clean
+
+# Runs go through a second make, so the include may sit anywhere in the Makefile. A model that
+# does not build leaves its runs without status, which the report counts as missing.
+coverage:
+	@mkdir -p $(COV_DIR)
+	@date +%s > $(COV_DIR)/start
+	@rm -rf $(COV_DIR)/run
+	-$(MAKE) --no-print-directory -k -f $(COV_MAIN_MK) -f $(COV_MK) -j$(COV_JOBS) \
+	  $(addsuffix /status,$(COV_RUN_DIRS))
+	$(PYTHON) dv/cov/kl_cov.py --out $(COV_DIR) --target $(COV_TARGET) \
+	  --exclusions dv/cov/exclusions.txt --filelist $(or $(RTL_F),rtl/kl.f) \
+	  --verilator-coverage $(VERILATOR_COV) --start-file $(COV_DIR)/start $(COV_RUN_DIRS)
+
+cov-clean:
+	rm -rf $(COV_DIR)
+
+# Models
+$(COV_DIR)/model/top/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_MK)
+	@rm -rf $(@D); mkdir -p $(@D)
+	$(VERILATOR) $(COV_VFLAGS) --top-module kl_tb -Mdir $(@D) -o sim -f $(TB_F) \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+$(COV_DIR)/model/top-min/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_MK)
+	@rm -rf $(@D); mkdir -p $(@D)
+	$(VERILATOR) $(COV_VFLAGS) $(COV_MIN_PARAMS) --top-module kl_tb -Mdir $(@D) -o sim -f $(TB_F) \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+$(COV_DIR)/model/unit-%/sim: $(COV_SOURCES) $(COV_MK) $(wildcard dv/unit/*/*)
+	@rm -rf $(@D); mkdir -p $(@D)
+	$(VERILATOR) $(COV_VFLAGS) --top-module $(call unit_top,$*) -Mdir $(@D) -o sim \
+	  -f dv/unit/$*/files.f > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+# A run always completes and leaves its verdict in status for the report to judge
+# $(1) run directory, $(2) model, $(3) test, $(4) seed
+define cov_top_run
+	@rm -rf $(1); mkdir -p $(1)
+	@$(COV_DIR)/model/$(2)/sim +verilator+seed+$(4) +verilator+coverage+file+$(1)/coverage.dat \
+	  +test=$(3) +seed=$(4) +scene=$(1)/scene.txt +records=$(1)/records.txt +hist=$(1)/hist.txt \
+	  +snap=$(1)/snap.txt > $(1)/sim.log 2>&1; echo $$? > $(1)/sim.rc
+	@dir=$(1); name=$${dir##*/top-}; \
+	if [ "$$(cat $$dir/sim.rc)" != 0 ] || ! grep -q "kl_tb: PASS" $$dir/sim.log; then \
+	  verdict=FAIL; \
+	elif $(PYTHON) dv/model/kl_check.py --scene $$dir/scene.txt --records $$dir/records.txt \
+	     --hist $$dir/hist.txt --snap $$dir/snap.txt $(COV_CHECK_FLAGS) \
+	     --report $$dir/check.txt > $$dir/check.log 2>&1; then \
+	  verdict=PASS; \
+	elif echo " $(KNOWN_FAIL) " | grep -q " $$name "; then \
+	  verdict=KNOWN; \
+	else \
+	  verdict=CHECK-FAIL; \
+	fi; \
+	echo $$verdict > $$dir/status; echo "coverage run $$name: $$verdict"
+endef
+
+$(COV_DIR)/run/top-min-%/status: $(COV_DIR)/model/top-min/sim cov-force
+	$(call cov_top_run,$(@D),top-min,$(basename $*),$(subst .,,$(suffix $*)))
+
+$(COV_DIR)/run/top-%/status: $(COV_DIR)/model/top/sim cov-force
+	$(call cov_top_run,$(@D),top,$(basename $*),$(subst .,,$(suffix $*)))
+
+$(COV_DIR)/run/unit-%/status: $(COV_DIR)/model/unit-%/sim cov-force
+	@rm -rf $(@D); mkdir -p $(@D)
+	@if [ -f dv/unit/$*/$(call unit_gen,$*) ]; then \
+	  $(PYTHON) dv/unit/$*/$(call unit_gen,$*) $(@D) > $(@D)/gen.log 2>&1; fi
+	@$(COV_DIR)/model/unit-$*/sim +verilator+seed+1 +verilator+coverage+file+$(@D)/coverage.dat \
+	  +outdir=$(@D) > $(@D)/sim.log 2>&1; echo $$? > $(@D)/sim.rc
+	@if [ "$$(cat $(@D)/sim.rc)" = 0 ] \
+	    && grep -q -E "PASS| [1-9][0-9]* passed, 0 failed" $(@D)/sim.log \
+	    && ! grep -q -E "FAIL|%Error|%Fatal" $(@D)/sim.log; then \
+	  echo PASS > $(@D)/status; else echo FAIL > $(@D)/status; fi
+	@echo "coverage run unit-$*: $$(cat $(@D)/status)"
+
+.PHONY: cov-force
+cov-force:
+
+.PRECIOUS: $(COV_DIR)/model/unit-%/sim
+
+endif
