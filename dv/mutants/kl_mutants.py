@@ -1258,6 +1258,41 @@ def build_failed(copy, log, pattern):
     return any(pattern.search(text) for text in texts)
 
 
+def is_proof(row):
+    return row.get("waiver", "").strip().startswith("eqy ")
+
+
+def prove_equivalent(row, copy):
+    """Equivalence proof of the survivor: 'eqy TOP FILE...' names the module and its sources."""
+    _, top, *sources = row["waiver"].split()
+    work = BUILD / f"{row['id']}-eqy"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    config = work / "proof.eqy"
+    gold = " ".join(str(ROOT / name) for name in sources)
+    gate = " ".join(str(copy / name) for name in sources)
+    config.write_text(f"""[gold]
+read_slang {gold} --top {top}
+prep -top {top}
+
+[gate]
+read_slang {gate} --top {top}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 5
+engine smtbmc bitwuzla
+""")
+    with open(work / "eqy.log", "w") as handle:
+        try:
+            code = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "run")],
+                                  stdout=handle, stderr=subprocess.STDOUT, timeout=1800).returncode
+        except subprocess.TimeoutExpired:
+            return False
+    return code == 0
+
+
 def run_one(row, files, limit, pattern, dry_run):
     copy = BUILD / row["id"]
     make_copy(copy, files)
@@ -1271,6 +1306,8 @@ def run_one(row, files, limit, pattern, dry_run):
     if code is None:
         return "time-out", seconds
     if code == 0:
+        if is_proof(row):
+            return ("equivalent" if prove_equivalent(row, copy) else "survived"), seconds
         return "survived", seconds
     if build_failed(copy, log, pattern):
         return "build error", seconds
@@ -1281,7 +1318,7 @@ def command_run(args):
     rows = read_table()
     if not rows:
         fail("the table is empty, run draw first")
-    waived = [row for row in rows if row.get("waiver", "").strip()]
+    waived = [row for row in rows if row.get("waiver", "").strip() and not is_proof(row)]
     if len(waived) > WAIVERS_MAX:
         fail(f"{len(waived)} waivers, at most {WAIVERS_MAX} are allowed")
     if args.ids:
@@ -1336,21 +1373,25 @@ def command_run(args):
             waiver = row.get("waiver", "").strip()
             writer.writerow([row["id"], row["unit"], row["kind"], row["test"], status,
                              f"{seconds:.0f}", waiver])
-            note = f" (waived: {waiver})" if waiver else ""
+            waived_row = bool(waiver) and not is_proof(row)
+            note = f" (waived: {waiver})" if waived_row else ""
             print(f"{row['id']} {row['unit']:8} {row['kind']:8} {row['test']:14} {status}{note}")
-            if status == "killed":
-                killed += 1
+            if status in ("killed", "equivalent"):
+                killed += status == "killed"
+                other += status == "equivalent"
             elif status == "survived":
                 survived += 1
             else:
                 other += 1
-            if status != "killed" and not waiver:
+            if status not in ("killed", "equivalent") and not waived_row:
                 passed = False
     if args.dry_run:
         applied = sum(1 for row in rows if results[row["id"]][0] == "applied")
         print(f"{applied} applied, {len(rows) - applied} other")
         return 0 if applied == len(rows) else 1
-    print(f"{killed} killed, {survived} survived, {other} other")
+    equivalent = sum(1 for row in rows if results[row["id"]][0] == "equivalent")
+    print(f"{killed} killed, {equivalent} proved equivalent, {survived} survived, "
+          f"{other - equivalent} other")
     return 0 if passed else 1
 
 
