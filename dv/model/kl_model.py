@@ -353,7 +353,7 @@ class Frame:
     number: int
     open_edge: int
     params: Params
-    session: int
+    epoch: int
     span: int = 1
     repeat: int = 0
     skip: int = 0
@@ -451,7 +451,7 @@ class Replay:
         self.seg = seg
         self.params = Params()
         self.enable = 0
-        self.session = 0
+        self.epoch = 0
         self.frame = None
         self.next_number = 0
         self.prev_id = None
@@ -482,7 +482,7 @@ class Replay:
 
     def _open(self, edge, shot_id):
         frame = Frame(seq=len(self.seg.frames), number=self.next_number % FRAME_MOD,
-                      open_edge=edge, params=self.params, session=self.session)
+                      open_edge=edge, params=self.params, epoch=self.epoch)
         frame.last_strobe = edge
         frame.pending_drops = self.pending
         self.pending = [0] * LANES
@@ -555,7 +555,7 @@ class Replay:
         self.params, self.enable, _ = apply_write(self.params, self.enable, addr, data,
                                                   bool(self.scene.snapshot_en))
         if old_enable and not self.enable:
-            self.session += 1
+            self.epoch += 1
             if self.frame is not None:
                 # A timeout due at the same edge wins, so the frame is not short
                 self._advance(edge + 1)
@@ -853,7 +853,7 @@ def process_segment(segment, scene, dropped=frozenset()):
     results = []
     prev_bins = None
     prev_seq = None
-    prev_session = None
+    prev_epoch = None
     for frame in segment.frames:
         if frame.close_edge < 0:
             continue
@@ -867,7 +867,7 @@ def process_segment(segment, scene, dropped=frozenset()):
                   for lane in range(LANES)]
         lists = [px.candidates for px in pixels]
         has_prev = (prev_seq is not None and prev_seq == frame.seq - 1
-                    and prev_session == frame.session)
+                    and prev_epoch == frame.epoch)
         prev = prev_bins if has_prev else [[] for _ in range(LANES)]
         recs = weather(lists, prev, has_prev, prm, scene.weather_en)
         no_prev = int(not has_prev)
@@ -890,7 +890,7 @@ def process_segment(segment, scene, dropped=frozenset()):
                                    pixel_records=recs, has_prev=has_prev))
         prev_bins = [[c.bin for c in cl if c.cls == CLASS_SOFT] for cl in lists]
         prev_seq = frame.seq
-        prev_session = frame.session
+        prev_epoch = frame.epoch
     return results
 
 

@@ -370,7 +370,7 @@ def test_weather_fog_rain_and_slots():
 
 
 def test_beats():
-    frame = km.Frame(seq=0, number=0x1234, open_edge=0, params=km.Params(), session=0)
+    frame = km.Frame(seq=0, number=0x1234, open_edge=0, params=km.Params(), epoch=0)
     word = km.status_beat(frame, 5, {"ECHOES": 2, "AMBIENT": 0xABC, "DROPS": 7, "NO_PREV": 1})
     assert word == (0x1234 | 5 << 16 | 2 << 20 | 0xABC << 24 | 7 << 36 | 1 << 60)
     echo = km.Echo(make_cand(0x7FF, km.CLASS_SOFT, 1, rng=0xFFFFF), km.CLASS_SOFT)
@@ -475,7 +475,7 @@ def test_replay_frames_and_drops():
     assert f2.drops(5, False) == 1 and f2.hist()[6, 6] == 1 and f2.hist().sum() == 1
     # dropped frame: every passed event is an overrun drop
     assert f0.drops(2, True) == 3
-    # frame 2 follows frame 1 in one enable session; frame 1 follows frame 0
+    # frame 2 follows frame 1 with ENABLE held; frame 1 follows frame 0
     results = km.process_segment(segs[0], scene, dropped={1})
     assert [r.dropped for r in results] == [False, True, False]
     assert results[2].has_prev is False
@@ -762,7 +762,7 @@ def test_minimal_build():
 
 
 def test_overrun_bounds():
-    frames = [km.Frame(seq=k, number=k, open_edge=1000 * k, params=km.Params(), session=0)
+    frames = [km.Frame(seq=k, number=k, open_edge=1000 * k, params=km.Params(), epoch=0)
               for k in range(4)]
     records = {0: [(2500, None)] * 16, 1: [(2600, None)] * 16}
     # frame 2 opens at 2000 while frames 0 and 1 still have records to write: may drop
