@@ -119,4 +119,56 @@ module kl_hist_chk #(
     a_response_known :
     assert property (rsp_valid[engine] |-> !$isunknown(rsp_data[engine]));
   end
+
+  // Watched words: one word per lane and bank, followed from the events taken, must read back
+  // with exactly the counts taken since its last read-and-clear, which also shows that the word
+  // was zero when its bank started to accumulate again. The simulation form of the proofs.
+  localparam int WATCH_BASE = 100 % BANK_WORDS;
+  localparam int WATCH_STEP = 37;
+
+  logic [LANES-1:0][BANKS-1:0][BINS_PER_WORD-1:0][CNT_W-1:0] watch_count;
+  logic [ENGINES-1:0][BANK_READ_LATENCY-1:0] watch_read;
+  logic [ENGINES-1:0][BANK_READ_LATENCY-1:0][LANE_W-1:0] watch_lane;
+  logic [ENGINES-1:0][BANK_READ_LATENCY-1:0] watch_bank;
+
+  function automatic logic [WORD_ADDR_W-1:0] watched_word(int lane);
+    return WORD_ADDR_W'((WATCH_BASE + WATCH_STEP * lane) % BANK_WORDS);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_count <= '0;
+      watch_read  <= '0;
+      watch_lane  <= '0;
+      watch_bank  <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (take[lane] && evt_bin[lane][BIN_W-1:2] == watched_word(lane)) begin
+          if (watch_count[lane][evt_bank[lane]][evt_bin[lane][1:0]] != CNT_MAX) begin
+            watch_count[lane][evt_bank[lane]][evt_bin[lane][1:0]] <=
+                watch_count[lane][evt_bank[lane]][evt_bin[lane][1:0]] + 1'b1;
+          end
+        end
+      end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        watch_read[engine] <= {
+          watch_read[engine][BANK_READ_LATENCY-2:0],
+          req_valid[engine] && req_word[engine] == watched_word(int'(req_lane[engine]))
+        };
+        watch_lane[engine] <= {watch_lane[engine][BANK_READ_LATENCY-2:0], req_lane[engine]};
+        watch_bank[engine] <= {watch_bank[engine][BANK_READ_LATENCY-2:0], req_bank[engine]};
+        if (watch_read[engine][BANK_READ_LATENCY-1]) begin
+          watch_count[watch_lane[engine][BANK_READ_LATENCY-1]][watch_bank[engine][BANK_READ_LATENCY-1]]
+              <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_watch
+    a_watched_word :
+    assert property (watch_read[engine][BANK_READ_LATENCY-1] |-> rsp_data[engine] == WORD_W'(
+        watch_count[watch_lane[engine][BANK_READ_LATENCY-1]][watch_bank[engine][BANK_READ_LATENCY-1]]
+    ));
+  end
 endmodule
