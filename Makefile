@@ -115,7 +115,8 @@ model-selftest:
 
 # Closing count of every run
 summary:
-	@pass=0; fail=0; known=0; for f in $(BUILD)/top/*/status; do case $$(cat $$f) in \
+	@pass=0; fail=0; known=0; for run in $(TOP_RUNS); do f=$(BUILD)/top/$$run/status; \
+	  case $$(cat $$f 2>/dev/null) in \
 	  PASS) pass=$$((pass+1));; KNOWN) known=$$((known+1));; *) fail=$$((fail+1));; esac; done; \
 	echo "top-level runs: $$known known failures listed in the README"; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
