@@ -349,12 +349,22 @@ E = 2^17 - ((m × X0) >> 16). X1 = (X0 × E) >> 16.
 
 The ratio: R = min(((h × X1) << 8) >> p, 2^24 - 1), which is h/D in UQ0.24.
 
-The log: t = R >> 18, f = R & (2^18 - 1). LN[k] = round(-ln(1 - k/64) × 2^20) for k = 0 to 63 and
-LN[64] = round(ln(4096) × 2^20) = 8,721,810, where round is to nearest, ties up. L = LN[t] +
-(((LN[t+1] - LN[t]) × f) >> 18), a UQ4.20 value.
+The log is taken of V = 1 - h/D in UQ0.24, normalized by its leading zeros, so that its error is
+small and even over the whole range up to the cut-off. While R < 2^23, V = 2^24 - R. From R >= 2^23
+on, V = min((((D - h) × X1) << 8) >> p, 2^24 - 1), taken from the difference so that near the cut-off
+V keeps the precision of the reciprocal instead of losing it to the subtraction. V is at least 1.
 
-The correction: c = min((N × L) >> 16, 0xFFFFF). c is UQ16.4 in count units. The ratio and the log keep
-24 fraction bits because N reaches 65,535: with fewer, a single count in an early bin would vanish.
+e is the number of leading zeros of V in 24 bits (0 to 23) and M = V << e, so 2^23 <= M < 2^24.
+k = (M >> 17) & 63 and f = M & (2^17 - 1). LM[k] = round(-ln((64 + k) / 128) × 2^24) for k = 0 to 64,
+where round is to nearest, ties up, so LM[0] = 11,629,080 and LM[64] = 0. Then
+
+L = e × LM[0] + LM[k] - (((LM[k] - LM[k+1]) × f) >> 17),
+
+a UQ5.24 value (29 bits). For every h and D before the cut-off, L is within 1% of -ln(1 - h/D).
+
+The correction: c = min((N × L) >> 20, 0xFFFFF). c is UQ16.4 in count units. Unless it saturates, c
+lies within 1% plus 1/16 count of -N ln(1 - h/D). The ratio and the log keep 24 fraction bits because N
+reaches 65,535: with fewer, a single count in an early bin would vanish.
 
 With ``PILEUP_EN`` = 0, c = h × 16 and g = 4 for every bin, and nothing is cut off.
 
