@@ -1,61 +1,390 @@
 Kecskemet-LRP design
 ====================
 
-The block is split into accumulation, which must take every event the TDC front end delivers, and
-processing, which works on the other bank of each lane while the next frame accumulates. Everything runs
-on one 333 MHz clock with one synchronous reset.
+Kecskemet-LRP is split into accumulation and processing, which meet only at the histogram banks and the
+frame sequencer. Accumulation takes all events that the 16 TDC lanes deliver and counts each into the
+bank of the open frame in its lane, at one event per lane per cycle. Processing works on the other bank
+of each lane while the next frame accumulates. Two pixel engines correct and search the 16 histograms,
+the weather classifier decides which echoes are fog or rain, and the record formatter writes 16 records
+per frame. Everything runs on one 333 MHz clock with one synchronous reset.
 
 .. code-block:: text
 
-    TDC lanes x16 --> ingest and sanitizer --> burst FIFO x16 --> histogram accumulator (16 lanes x 2 banks)
-    shot strobe  --> shot tracker                                  | idle bank read and clear
-                        |                                          v
-                        +--> frame sequencer --> pixel engine 0, pixel engine 1
-                                  |              (pass 1: pile-up correction, floor, threshold)
-                                  |              (pass 2: filter, echo finder, ranked list, range)
-                                  v                     | candidates          | raw words
-    APB <--> register file   frame token queue --> weather classifier     snapshot packer --> snapshot
-               | irq                                    v
-                                           record formatter --> output FIFO --> record stream
+     TDC lanes x16 --> ingest lanes --> burst FIFO x16 --> accumulator lanes x16, banks 0 and 1
+     shot strobe ----> shot tracker                          |
+                            | open, close                    | read and clear, one port per engine
+                            v                                v
+                        frame sequencer --- pixel jobs ---> pixel engine 0 (even pixels)
+                            |                               pixel engine 1 (odd pixels)
+                            | frame tokens                  pass 1 --> two buffers --> pass 2
+                            |                                | candidates            | raw words
+                            v                                v                       v
+     record stream <-- output FIFO <-- record formatter <-- weather classifier   snapshot packer
+                                                                                     |
+     APB <--> register file --> irq                                                  v snapshot
 
-Units
------
+The frame sequencer gives each opened frame a bank, or drops the frame when both banks are held, and it
+starts the draining of a full bank once none of its events is still in flight. Units talk through
+SystemVerilog interfaces, and ``kl_top`` only wires them to the flat ports. Assertions sit in checker
+modules that are bound to the units in all simulations.
 
 .. list-table::
    :header-rows: 1
+   :widths: 24 44 32
 
    * - unit
      - modules
-     - job
+     - main state
    * - ingest and sanitizer
      - ``kl_ingest``, ``kl_ingest_lane``, ``kl_shot_track``, ``kl_burst_fifo``
-     - parity, window, hot lane, overrun, FIFO drops; shot IDs, frame open and close
+     - open frame, span, hot counts, per-frame drop counts
    * - histogram accumulator
      - ``kl_hist``, ``kl_hist_lane``
-     - two banks per lane, three-stage read-modify-write with forwarding, clear after reset, idle-bank
-       read and clear
+     - 32 bank RAMs, three-stage pipeline per lane
    * - frame sequencer
      - ``kl_frame_seq``, ``kl_token_queue``
-     - bank states, frame contexts, token queue, pixel jobs
-   * - ambient estimator and pile-up correction
+     - bank states, bank contexts, token queue
+   * - pixel engines, pass 1
      - ``kl_engine``, ``kl_pass1``, ``kl_coates``, ``kl_floor``, ``kl_isqrt``
-     - pass 1 of each pixel engine
-   * - matched filter and echo finder
+     - working buffers, block means
+   * - pixel engines, pass 2
      - ``kl_pass2``, ``kl_echo_filter``, ``kl_echo_detect``, ``kl_cand_list``, ``kl_divider``,
        ``kl_range``
-     - pass 2 of each pixel engine
+     - 65-bin window, ranked list
    * - weather classifier
      - ``kl_weather``, ``kl_cand_store``, ``kl_fog_rain``, ``kl_slot_select``
-     - fog layers, rain persistence, keep guard, slots
+     - candidate store, previous-frame memory
    * - record formatter
      - ``kl_record``, ``kl_out_fifo``, ``kl_snapshot``
-     - records, output FIFO, snapshot packer
+     - output FIFO, snapshot buffer
    * - register file
      - ``kl_regs``
-     - APB4, shadow parameters, statistics, interrupts
+     - shadow parameters, statistics, interrupts
 
-Units talk through the interfaces in ``rtl/core``, and ``kl_top`` has flat ports only. Memories sit
-behind ``kl_ram_1r1w`` and ``kl_ram_1rw``, which hold a flop array up to 4,096 bits and tile the ASAP7
-fake macros above that. Assertions live in bound checker modules in ``rtl/chk``.
+The ports, registers, record layout and every fixed-point step are given in the interface specification.
+This document explains how the RTL gets there.
 
-The ports, registers, record layout and every fixed-point step are in the interface specification.
+Event path
+----------
+
+Each lane has a pipeline of its own, and the 16 lanes do not arbitrate for anything. An event is
+registered at the input and then again with its parity and bin. The five drop checks then run in the
+order of the specification, and at the second edge after it was sampled the event is either pushed into
+the lane's burst FIFO or counted in one drop counter. The shot tracker registers the strobe the same way
+and decides the frame state one cycle later, so the lane checks always see the frame state of the edge at
+which their event arrived. That is how an event in the cycle of a closing strobe ends up in the new
+frame.
+
+A frame takes its parameters from the shadow registers when it opens and keeps them in its bank context
+until the frame has been reported. Ingest uses the window and hot-lane fields of the open frame, and
+processing uses a registered copy of the draining frame's set, so an APB write never reaches a frame that
+is already open.
+
+The burst FIFO holds eight events. The accumulator takes one event per cycle from every lane after the
+initial clear, and in normal operation a FIFO holds at most one entry. The FIFO drop is only reached in
+the ingest unit testbench, which drives the accumulator's ready low at random.
+
+Accumulator pipeline
+--------------------
+
+A bank holds 512 words of four 12-bit bins (bin 4w + k in bits [12k+11:12k] of word w). Each lane runs a
+three-stage read-modify-write on the word of its event:
+
+1. Read. The event's word address is sent to the bank RAM, and the stage compares the address with the
+   events in stages 2 and 3.
+2. Modify. The bin is incremented, saturating at 4,095, in the word that came from the RAM or from a
+   forward.
+3. Write. The word is written back at the end of the cycle and a copy is held for one more cycle.
+
+Hazards are found on the word address, not on the bin, because the RAM is written a whole word at a time.
+When the event in stage 2 has the same word, the new event takes that event's result one cycle later
+straight from the stage 3 register. When only the event in stage 3 has the same word, the RAM read and
+the write hit the same word in one cycle and the read data are undefined, so the new event takes the held
+copy in the next cycle instead. The newer match wins when both apply.
+
+The table below follows a burst on word 2 (bins 8 to 11), where bin 9 holds 5 beforehand. Events e1, e2
+and e3 hit bin 9 in consecutive cycles, one cycle is empty and e4 hits bin 10. Cycle 0 is the cycle in
+which e1 leaves the burst FIFO.
+
+=====  =========  =======  =======  ================================  ==================================
+cycle  FIFO head  stage 1  stage 2  stage 2 takes word 2 from         RAM write of word 2
+=====  =========  =======  =======  ================================  ==================================
+0      e1
+1      e2         e1
+2      e3         e2       e1       RAM read, bin 9 = 5, writes 6
+3                 e3       e2       stage 3 (e1), 6 becomes 7         bin 9 = 6 (e1)
+4      e4                  e3       stage 3 (e2), 7 becomes 8         bin 9 = 7 (e2)
+5                 e4                                                  bin 9 = 8 (e3), read by e4 gives X
+6                          e4       held copy (e3), bin 10 becomes 1
+7                                                                     bin 9 = 8, bin 10 = 1 (e4)
+=====  =========  =======  =======  ================================  ==================================
+
+A new event is taken in each cycle, whatever the bins, and no event is stalled. An event is written six
+cycles after the edge at which the lane sampled it. Each stage also raises a busy flag for its bank, and
+the frame sequencer waits for these flags, and for the ingest pipeline and the FIFOs, before it drains a
+bank. The RAM models give X on a read that meets a write to the same word, which makes a missing forward
+show up in simulation.
+
+The engines reach the same RAMs through a second path. A read-and-clear request reads a word of the idle
+bank and writes zero into it one cycle later, and the response comes back two cycles after the request.
+Because a bank only drains when none of its events is in flight, and events of a frame can only reach the
+bank that frame took, the read-and-clear cannot meet an event on the same bank.
+
+Banks and frame tokens
+----------------------
+
+Each lane has two banks. Bank 0 of all 16 lanes holds one frame and has one state, and so does bank 1. A
+bank goes through four states:
+
+============  ===========================  =========================================================
+state         meaning                      leaves when
+============  ===========================  =========================================================
+FREE          all zero, ready for a frame  a frame opens (bank 0 first when both are free)
+ACCUMULATING  holds the open frame         the frame closes
+FULL          holds a closed frame         it holds the oldest full frame, no other bank drains and
+                                           all its events have landed
+DRAINING      read and cleared by pass 1   all 16 lanes are cleared and the formatter has popped
+                                           the frame's token
+============  ===========================  =========================================================
+
+Every opened frame also pushes a frame token, so the formatter can report frames in the order they
+opened. A frame that gets a bank pushes a bank token. A frame that finds no free bank is dropped and
+either joins the run token at the tail of the queue or starts a new one. A run ends when a bank frame
+opens behind it. The formatter writes 16 records for a bank token once the classifier delivers them, and
+16 overrun records for each closed frame of a run, without waiting for the run to end.
+
+A bank is only freed when the formatter has taken the last pixel of its frame, and not when pass 1 has
+finished reading it. We hold it this long because the candidate store and the bank context (span, flags
+and drop counts) belong to the frame until its records are written, and no other bank may drain in the
+meantime. The price is that a stalled record sink holds the draining bank, and that is when frames get
+dropped.
+
+Here is an overrun with the record sink stalled from the start. The output FIFO holds 131 beats (128 in
+its RAM and three in its output stage), so frame 0 (80 beats) fits into it and frame 1 does not. In the
+table, B2 is the bank token of frame 2, R3-4 is the run of frames 3 and 4, and FULL, DRAINING means that
+the bank is full and starts draining a few cycles later.
+
+=======================  ==============  ==============  ====================  ======================
+event                    bank 0          bank 1          tokens, head first    records
+=======================  ==============  ==============  ====================  ======================
+frame 0 opens            ACCUMULATING    FREE            B0
+frame 0 closes, 1 opens  FULL, DRAINING  ACCUMULATING    B0, B1
+frame 0 processed        FREE            ACCUMULATING    B1                    frame 0 in the FIFO
+frame 1 closes, 2 opens  ACCUMULATING    FULL, DRAINING  B1, B2
+frame 1 processed        ACCUMULATING    DRAINING        B1, B2                FIFO full at pixel 10
+frame 2 closes, 3 opens  FULL            DRAINING        B1, B2, R3            ``OVERRUN_COUNT`` 1
+frame 3 closes, 4 opens  FULL            DRAINING        B1, B2, R3-4          ``OVERRUN_COUNT`` 2
+sink resumes             DRAINING        FREE            B2, R3-4              frames 0 and 1 leave
+frame 4 closes, 5 opens  DRAINING        ACCUMULATING    B2, R3-4 ended, B5
+frame 2 written          FREE            ACCUMULATING    R3-4, B5              frame 2
+run written              FREE            ACCUMULATING    B5                    frames 3 and 4
+=======================  ==============  ==============  ====================  ======================
+
+The records of frames 3 and 4 carry the frame number, pixel, OVERRUN, DROPS and HOT, and zero elsewhere.
+Both frames had closed when the formatter reached the run. The drop counts of the whole run therefore go
+into the records of frame 4, and those of frame 3 show zero drops. Had the formatter reached the run
+while frame 4 was still open, frame 3 would have carried the totals so far. Frames 0 to 5 leave in order
+in any case. The queue is eight deep and holds at most five tokens, which a checker assertion and the
+``token_five`` test confirm. The run totals live in a ring of three entries, because at most three runs
+are queued at once.
+
+Pixel engines
+-------------
+
+When a bank starts draining, the sequencer hands eight pixel jobs to each engine (pixels 0, 2, ..., 14 to
+engine 0 and 1, 3, ..., 15 to engine 1) and broadcasts the draining frame's number, span and parameters.
+Each engine has two working buffers of 2,048 words. Pass 1 fills one buffer with corrected counts while
+pass 2 searches the other, so a pixel's pass 2 overlaps the next pixel's pass 1. A buffer word holds the
+corrected count c (UQ16.4) in bits [19:0] and the gain code g in bits [27:20].
+
+Pass 1
+~~~~~~
+
+Pass 1 requests one bank word every four cycles and splits each response into four bins, which enter the
+Coates pipeline one per cycle together with the running sum S of the earlier bins and N = span ×
+``SPAD_COUNT``. The bank read therefore sets the pace, and the pipeline never stalls. Each raw word is
+also copied to the snapshot packer.
+
+The Coates pipeline computes c = -N ln(1 - h/D) with D = N - S. It first decides the cut-off. From the
+first bin where D < ``PILEUP_DMIN``, or where h > 0 and D <= h, the bins of the pixel give c = 0 and g =
+255, and pass 1 holds that state to the end of the pixel. Otherwise the reciprocal of D comes from a
+64-entry seed table indexed by the normalized D and one Newton-Raphson step. It gives both the ratio R =
+h/D in UQ0.24 and the gain code g, which is N/D in UQ6.2.
+
+The log is taken of V = 1 - h/D in UQ0.24. For R below one half, V = 2^24 - R. From one half on, V is
+computed from the difference, (D - h) times the reciprocal, so that close to the cut-off V keeps the
+precision of the reciprocal rather than losing it in the subtraction. V is normalized by its e leading
+zeros, so the table only has to cover 1/2 to 1. The six bits below the leading one select an entry of the
+65-entry table LM[k] = -ln((64 + k)/128), and the 17 bits below them interpolate between LM[k] and
+LM[k + 1]. Each leading zero adds ln 2, which is LM[0], so L = e LM[0] + LM[k] minus the interpolated
+step, in UQ5.24. Because the table always sees a normalized value, the error stays within 1% over the
+whole range up to the cut-off. Finally c = (N L) >> 20, saturated to 20 bits. With ``PILEUP_EN`` = 0 the
+pipeline is a single register that gives c = 16 h and g = 4.
+
+Corrected counts go into the working buffer at their bin address and into the floor unit, which sums
+them over 32 blocks of 64 bins as they pass. After the last bin, each block mean (sum >> 6, or
+sum × RECIP[j] >> 16 for the block that holds the cut-off) is ranked against all 32 blocks, one block
+per cycle. Of the n blocks that are in window and hold bins before the cut-off, the one at index n/4 in
+ascending order becomes the floor F. A digit-by-digit square root then gives Q from 16 max(F,
+``NOISE_MIN``), one result bit per cycle, and the threshold follows. Pass 1 offers the pixel to pass 2
+with F, Q, the threshold and the pile-up flag, and takes the next job once pass 2 has taken it.
+
+Pass 2
+~~~~~~
+
+Pass 2 reads its buffer one bin per cycle and then leaves 32 empty slots before the next pixel. These
+slots are the zeros that the filter and the detector must see outside bins 0 to 2,047, and the next pixel
+follows without any flush. The four-tap filter is a transposed FIR with one adder per stage.
+
+The detector keeps the filtered levels in a delay line and judges a bin when it sits at the centre of a
+65-bin window. Its stages then find the nearest higher level on each side, take the side minima over the
+part of each side that is both short of that level and within ``BASE_HALF`` bins, test the prominence
+against the gain-scaled noise term, and measure width, rise and area at half prominence. The area comes
+from two taps of a line of running sums. A maximum carries only its own results down the stages. A new
+one can start in each cycle, and a run of maxima costs no extra time.
+
+A candidate is inserted into the eight-entry ranked list in one cycle. It is compared with all entries at
+once and goes in behind all entries whose key {protected, class rank, peak} is at least as high, which
+keeps equal keys in bin order. When the last bin has left the detector, the kept candidates go in list
+order through a nine-stage restoring divider for the sub-bin offset and through the range stage, then
+into the candidate store, followed by the pixel summary. Pass 2 keeps two pixel contexts, so one pixel
+can be read while the list of the one before is still being sent.
+
+Frame budget
+~~~~~~~~~~~~
+
+The budget runs from the last strobe of a frame to the last beat of its last record, with no output
+backpressure, and must stay within 34,000 cycles. Pass 1 sets the pace, because it takes 2,109 + C cycles
+per pixel against 2,080 for pass 2 (2,048 reads and the 32-slot gap), where C is the latency of the
+Coates pipeline. The 2,109 cycles are 3 cycles of request and read latency, 2,048 bins, 55 cycles in the
+floor unit (4 for the block means, 34 for the ranking, 14 for the square root and 3 for the threshold)
+and 3 cycles of hand-over to pass 2 and the next job. Both engines run in step, and a frame costs eight
+pixel periods. Pass 2 of the last pixel takes 2,117 + n cycles from the hand-over to its summary, where n
+is the number of kept candidates (at most 8).
+
+====================================================================================  ===========
+step                                                                                  cycles
+====================================================================================  ===========
+last strobe to the close of the frame (``LISTEN_TIMEOUT`` + 2, 696 in the testbench)  698
+close to the start of draining, and to the first job                                  2
+pass 1 of the first seven pixels of each engine, 7 × (2,109 + C)                      14,763 + 7C
+pass 1 of the eighth pixel, up to its hand-over                                       2,108 + C
+pass 2 of the eighth pixel, with eight candidates                                     2,125
+last candidates of engine 1 written into the store                                    8
+weather walk, slot choice and the formatter up to pixel 15                            142
+output FIFO to the port                                                               3
+total                                                                                 19,849 + 8C
+====================================================================================  ===========
+
+Draining starts up to three cycles later when events of the frame are still in the accumulator at the
+close. The worst-case run (``make top-worst_time.1``, eight soft candidates in each pixel) measures
+19,953 cycles, which matches the table for the present Coates pipeline. The limit leaves room for more
+than 1,700 cycles of C.
+
+Weather classifier
+------------------
+
+The candidate store holds eight candidates for each of the 16 pixels. The bin, valid, soft and protected
+bits of all 128 entries sit in flops, where one candidate can be compared with the whole frame in a
+single cycle. The echo fields go into a 128 × 64 RAM. Both engines can send in the same cycle, so engine
+1 writes through an eight-entry queue that drains while engine 0 is idle.
+
+Once all 16 pixel summaries are in and the queue is empty, we walk the 128 entries in pixel and rank
+order, one per cycle, through three stages:
+
+1. The entry is picked and the window of its bin ± 2 is formed.
+2. The window is compared with every valid soft entry of the frame, which gives one hit bit per pixel,
+   and with the pixel's row of the previous-frame memory.
+3. The pixels that hit are counted. A soft entry is fog when at least ``FOG_K`` pixels hit, its own
+   included, and rain when it is not fog, a previous frame exists and the previous row has no hit. An
+   unprotected fog or rain entry is marked suppressed. With no previous frame, a soft entry that is not
+   fog is marked to be reported as uncertain. With ``WEATHER_EN`` = 0 there are no tests and no
+   previous-frame memory, and each unprotected soft entry is suppressed.
+
+Each pixel's row of the previous-frame memory is rewritten with this frame's bins and soft bits as soon
+as that pixel has been probed. After the walk, the memory holds the frame just processed. Protected and
+suppressed candidates count for the tests of others and are stored like any other.
+
+The slot choice runs behind the walk. As soon as a pixel's eight entries are done, its first four
+surviving entries in list order are picked from the flop bits, their echo fields are read from the RAM
+one per cycle, and the filled slots are sorted by range on the way to the formatter. Take a pixel whose
+list holds these candidates:
+
+====  ============================================  =====  ================
+rank  candidate                                     bin    walk
+====  ============================================  =====  ================
+0     hard, protected                               912    kept
+1     hard                                          1,500  kept
+2     uncertain                                     640    kept
+3     soft, six pixels within two bins              301    fog, suppressed
+4     soft, nothing near it in the last frame       455    rain, suppressed
+5     soft, in the last frame too, one pixel only   1,420  kept
+6     soft, in the last frame too, one pixel only   1,650  kept
+====  ============================================  =====  ================
+
+Ranks 0, 1, 2, 5 and 6 survive. The first four fill the slots and OVERFLOW is set, and the record gives
+the echoes at bins 640, 912, 1,420 and 1,500 in that order, with SUPPRESSED = 2. The protected target
+behind the fog could not lose its slot, because protected candidates head the list and are not
+suppressed. Each pixel result waits on the pixel port while the formatter writes its five beats, and the
+walk moves on at one pixel per eight cycles, which keeps the formatter busy. The store is cleared when
+the formatter takes pixel 15.
+
+Records and snapshot
+--------------------
+
+The formatter works through the token queue from the head and writes beats into the output FIFO at one
+per cycle. The FIFO is a 128 × 64 RAM with a three-entry output stage, which keeps the RAM read enable
+independent of the sink's ready. Drop counts, hot flags and shot flags of a bank frame come from the bank
+context, and those of a run from the run totals.
+
+The snapshot packer copies the selected pixel's raw words into a 512-word buffer of its own as pass 1
+reads them, and sends the header and the 512 beats behind the copy as fast as the sink takes them. A
+stalled snapshot sink therefore cannot stall an engine. A snapshot that would start while the buffer is
+still being sent is skipped, and the next header that is sent carries the skip flag.
+
+Memories
+--------
+
+All arrays sit behind two wrappers. ``kl_ram_1r1w`` and ``kl_ram_1rw`` keep an array of up to 4,096 bits
+in flops and tile anything larger with the ASAP7 fake macros. Both give X in simulation where the macro
+output is undefined (a read of a word that is written in the same cycle, or the output of the one-port
+RAM after a write).
+
+===========================  ============  =========  ============================  ======
+array                        words × bits  instances  macros per instance           macros
+===========================  ============  =========  ============================  ======
+histogram banks              512 × 48      32         4 × ``fakeregfile_128x64``    128
+snapshot buffer              512 × 48      1          4 × ``fakeregfile_128x64``    4
+candidate store echo fields  128 × 64      1          1 × ``fakeregfile_128x64``    1
+output FIFO                  128 × 64      1          1 × ``fakeregfile_128x64``    1
+working buffers              2,048 × 32    4          1 × ``fakeram7_2048x39``      4
+previous-frame memory        16 × 96       1          flops                         0
+===========================  ============  =========  ============================  ======
+
+The default build thus has 134 register-file macros and 4 SRAM macros, the count that ``make synth``
+gives. The minimal build leaves out the snapshot buffer, which saves four of them. A histogram bank uses
+48 of the 64 bits of its macros and masks the rest. The one-port macro has no mask, so the padding bits
+of a working buffer word are written with zero. The register-file macros have separate read and write
+ports, which the accumulator needs for its read and write in the same cycle. The working buffers do not,
+because each buffer belongs to one pass at a time.
+
+Reset
+-----
+
+Reset is synchronous and active low, and all control state is reset. Most datapath registers are not, and
+the valid bits that qualify them are. The RAMs keep whatever they power up with.
+
+After reset, the accumulator writes zero into words 0 to 511 of both banks of every lane, one word per
+cycle, which takes 512 cycles. Only then does it raise ``STATUS.INIT_DONE`` and take events, and the shot
+tracker opens no frame before that, so ``CTRL.ENABLE`` has no effect until then. Events in the meantime
+are dropped as out of window. From then on pass 1 clears every word it reads, which keeps the banks at
+zero without another sweep.
+
+The other RAMs need no clear. A working buffer is written in full by pass 1 before pass 2 reads it, and
+the output FIFO, the snapshot buffer and the candidate store are only read where they were written. The
+previous-frame memory is read in the first frame after reset, but its result is ignored, because no
+previous frame exists.
+
+Pass 2 has delay lines that are not reset. It takes no pixel for the first 127 cycles after reset, while
+the zeros from the filter fill them. The register file drives ``pready_o`` from a register that reset
+clears, so an APB access that is already in its access phase when reset ends completes one edge later.
