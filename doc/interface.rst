@@ -198,7 +198,7 @@ lane's drop counter for that reason, and no other counter.
 ``HOT_LIMIT`` = 0 turns the hot check off. When a lane turns hot, its hot flag is set for the frame and
 ``IRQ_STATUS.HOT`` is set. The mask and the hot count clear when the next frame opens. In normal
 operation the accumulator never stalls after ``INIT_DONE``, so the FIFO drop is a guard that is only
-reached in the accumulator's own testbench.
+reached in the ingest unit testbench, which holds the accumulator's ready low.
 
 An accepted event increments its bin in the lane's bank of the frame by one. A bank is kept as 512 words
 of four bins, bin 4w + k in bits [12k+11:12k] of word w. A bin saturates at 4,095

@@ -1,6 +1,6 @@
 // Noise floor and detection threshold of one pixel
 // Corrected counts are summed over 32 blocks of 64 bins as they stream past. A block before the
-// cut-off has mean sum/64, and the block that holds the cut-off has sum/j when its first j >= 8
+// cut-off has mean sum/64, and the block that holds the cut-off has sum/j when j >= 1 of its
 // bins precede it, taken with a table reciprocal. After the last bin we rank the means of the
 // blocks that are in window and used, one block per cycle against all 32, and take the one at index
 // n/4 as the floor. Then come the square root of the noise level, the threshold and the ambient
