@@ -340,7 +340,7 @@ For bin *i* with raw count h (12 bits):
 Each bin also gets a gain code g, which tells pass 2 how much the correction has amplified the counts
 there, so that its noise tests scale with it. g = min((N × X1 + 2^(p+13)) >> (p + 14), 255), the
 ratio N/D in UQ6.2 rounded to nearest, for every bin before the cut-off (h = 0 included), and g = 255
-from the cut-off on. D is at least 1 before the cut-off unless N = 0, which only a span of 0 or a
+from the cut-off on. D is at least 1 before the cut-off unless N = 0, which only a span of 0 together with a
 ``PILEUP_DMIN`` of 0 allows, and then g = 0.
 
 The reciprocal of D (1 <= D < 2^16 here): p = floor(log2 D). m = (D << 16) >> p, so 2^16 <= m < 2^17.
@@ -350,8 +350,8 @@ E = 2^17 - ((m × X0) >> 16). X1 = (X0 × E) >> 16.
 The ratio: R = min(((h × X1) << 8) >> p, 2^24 - 1), which is h/D in UQ0.24.
 
 The log is taken of V = 1 - h/D in UQ0.24, normalized by its leading zeros, so that its error is
-small and even over the whole range up to the cut-off. While R < 2^23, V = 2^24 - R. From R >= 2^23
-on, V = min((((D - h) × X1) << 8) >> p, 2^24 - 1), taken from the difference so that near the cut-off
+small and even over the whole range up to the cut-off. When R < 2^23, V = 2^24 - R. When R >= 2^23,
+V = min((((D - h) × X1) << 8) >> p, 2^24 - 1), taken from the difference so that near the cut-off
 V keeps the precision of the reciprocal instead of losing it to the subtraction. V is at least 1.
 
 e is the number of leading zeros of V in 24 bits (0 to 23) and M = V << e, so 2^23 <= M < 2^24.
@@ -375,8 +375,8 @@ Pass 1: noise floor and threshold
 
 Block *k* (0 to 31) holds bins 64k to 64k + 63. Its sum is the sum of c over the block, and its mean is
 sum >> 6 (UQ16.4). A block is in window when 64k + 63 >= ``BLANK_END`` and 64k <= ``RANGE_LIMIT``, and it
-lies before the cut-off. The block that holds the cut-off bin *u* is also used when at least one of its
-bins precedes *u*: with j = u - 64k such bins (1 to 63), its mean is (sum × RECIP[j]) >> 16, where
+lies before the cut-off. The block that holds the cut-off bin *u* is also used when it is in window and at least one
+of its bins precedes *u*: with j = u - 64k such bins (1 to 63), its mean is (sum × RECIP[j]) >> 16, where
 RECIP[j] = 2^16 // j. In full sun the cut-off can come in block 0, and this partial block then still
 gives the floor. With *n* blocks in window, the floor F is the value at index floor(n/4) of their means
 sorted in ascending order (index 8 for all 32), or 0 when n = 0.
