@@ -1,10 +1,11 @@
 // Coates pile-up correction and gain code, one bin per cycle
 // We compute c = -N ln(1 - h/D) with D = N - S in the fixed-point steps of the specification: a
-// table seed for 1/D refined by one Newton-Raphson step, the ratio h/D, and a 64-step log table
-// with linear interpolation. The same reciprocal gives the gain code N/D for pass 2. A cut-off is
-// flagged per bin only, so the caller holds it for the rest of the pixel. A high stall freezes
-// every stage, so a bin enters, and a result leaves, in a cycle where its valid is high and stall
-// is low. Without PILEUP_EN, c = 16h and the gain code is 4.
+// table seed for 1/D refined by one Newton-Raphson step, the remainder V = 1 - h/D, and the log of V
+// after normalizing it by its leading zeros, from a 64-step table with linear interpolation. The same
+// reciprocal gives the gain code N/D for pass 2. A cut-off is flagged per bin only, so the caller
+// holds it for the rest of the pixel. A high stall freezes every stage, so a bin enters, and a
+// result leaves, in a cycle where its valid is high and stall is low. Without PILEUP_EN, c = 16h and
+// the gain code is 4.
 module kl_coates
   import kl_pkg::*;
   import kl_coates_tables_pkg::*;
@@ -37,45 +38,46 @@ module kl_coates
   localparam int P_W = 4;  // floor(log2 D)
   localparam int E_W = 17;  // Newton-Raphson factor, UQ1.16
   localparam int X1_W = 17;
-  localparam int R_W = 24;  // h/D, UQ0.24
+  localparam int R_W = 24;  // h/D and 1 - h/D, UQ0.24
   localparam int RATIO_W = CNT_W + X1_W;
   localparam int RATIO_PAD = 8;  // h X1 >> p is UQ0.16
-  localparam int T_W = 6;
-  localparam int F_W = R_W - T_W;
-  localparam int F_LOW_W = F_W / 2;  // the interpolation product is taken in two halves
-  localparam int F_HIGH_W = F_W - F_LOW_W;
-  localparam int STEP_W = 23;
-  localparam int L_W = 24;  // log, UQ4.20
-  localparam int CORR_W = N_W + L_W;
-  localparam int CORR_SHIFT = 16;  // UQ4.20 times N down to UQ16.4
+  localparam int LEAD_W = 5;  // leading zeros of V, 0 to 23
+  localparam int K_W = 6;
+  localparam int F_W = R_W - 1 - K_W;
+  localparam int INTERP_W = LM_STEP_W + F_W;
+  localparam int L_W = 29;  // log, UQ5.24
+  localparam int L_LOW_W = 14;  // N L is taken in two halves of L
+  localparam int CORR_W = N_W + L_W - L_LOW_W;  // N L >> 14
+  localparam int CORR_SHIFT = 20 - L_LOW_W;  // UQ5.24 times N down to UQ16.4
   localparam int GAIN_PRODUCT_W = N_W + X1_W;
   localparam int GAIN_SHIFT = 13;  // N X1 >> (p + 13) is N/D with three fraction bits
   localparam int GAIN_SCALED_W = GAIN_PRODUCT_W - GAIN_SHIFT;
   localparam logic [GAIN_W-1:0] GAIN_MAX = '1;
   localparam logic [GAIN_W-1:0] GAIN_UNITY = GAIN_W'(4);
 
-  typedef logic [LN_W-1:0] ln_row_t[2**T_W];
-  typedef logic [STEP_W-1:0] ln_step_row_t[2**T_W];
+  typedef logic [LM_W-1:0] lm_row_t[2**K_W];
+  typedef logic [LM_STEP_W-1:0] lm_step_row_t[2**K_W];
 
-  // LN[t] and LN[t + 1] - LN[t] as two tables of 2^6 entries each
-  function automatic ln_row_t ln_base_row();
-    for (int index = 0; index < 2 ** T_W; index++) begin
-      ln_base_row[index] = LN[index];
+  // LM[k] and LM[k] - LM[k + 1] as two tables of 2^6 entries each
+  function automatic lm_row_t lm_base_row();
+    for (int index = 0; index < 2 ** K_W; index++) begin
+      lm_base_row[index] = LM[index];
     end
   endfunction
 
-  function automatic ln_step_row_t ln_step_row();
-    for (int index = 0; index < 2 ** T_W; index++) begin
-      ln_step_row[index] = STEP_W'(LN[index+1] - LN[index]);
+  function automatic lm_step_row_t lm_step_row();
+    for (int index = 0; index < 2 ** K_W; index++) begin
+      lm_step_row[index] = LM_STEP_W'(LM[index] - LM[index+1]);
     end
   endfunction
 
-  localparam ln_row_t LN_BASE = ln_base_row();
-  localparam ln_step_row_t LN_STEP = ln_step_row();
+  localparam lm_row_t LM_BASE = lm_base_row();
+  localparam lm_step_row_t LM_STEP = lm_step_row();
+  localparam logic [L_W-1:0] LM_OCTAVE = L_W'(LM[0]);  // ln 2
 
   if (PILEUP_EN != 0) begin : g_coates
 
-    localparam int STAGES = 13;
+    localparam int STAGES = 15;
     localparam logic [E_W:0] E_ONE = 1 << E_W;
 
     // Fields that ride along to the end
@@ -87,7 +89,7 @@ module kl_coates
     } side_t;
 
     logic        [             STAGES:1] valid_q;
-    side_t                               side_q           [2:STAGES];
+    side_t                               side_q        [2:STAGES];
     logic                                advance;
 
     // Stage 1: D = N - S
@@ -97,20 +99,21 @@ module kl_coates
     logic        [            TAG_W-1:0] tag1_q;
     logic        [              N_W-1:0] shots1_q;
 
-    // Stage 2: bypass decision and log2 D
+    // Stage 2: bypass decision, log2 D and D - h
     logic                                cut;
     logic                                empty;
     logic                                full;
     logic                                low;
     logic        [              P_W-1:0] log2_d;
     logic        [              N_W-1:0] diff2_q;
-    logic        [              P_W-1:0] log2_q           [     2:7];
-    logic        [            CNT_W-1:0] count_q          [     2:6];
+    logic        [              P_W-1:0] log2_q        [     2:7];
+    logic        [            CNT_W-1:0] count_q       [     2:6];
+    logic        [            CNT_W-1:0] rest_q        [     2:6];
 
     // Stage 3: normalize and seed
     logic        [              M_W-1:0] norm;
     logic        [              M_W-1:0] norm_q;
-    logic        [           SEED_W-1:0] seed_q           [     3:5];
+    logic        [           SEED_W-1:0] seed_q        [     3:5];
 
     // Stages 4 to 6: Newton-Raphson step
     /* verilator lint_off UNUSEDSIGNAL */
@@ -121,35 +124,44 @@ module kl_coates
     logic        [              E_W-1:0] factor_q;
     logic        [             X1_W-1:0] recip_q;
 
-    // Stages 7 and 8: ratio h/D
+    // Stages 7 to 9: h/D, (D - h)/D and V
     logic        [          RATIO_W-1:0] ratio_full_q;
+    logic        [          RATIO_W-1:0] rest_full_q;
     logic        [RATIO_W+RATIO_PAD-1:0] ratio_shift;
+    logic        [RATIO_W+RATIO_PAD-1:0] rest_shift;
     logic        [              R_W-1:0] ratio_q;
+    logic        [              R_W-1:0] rest_ratio_q;
+    logic        [              R_W-1:0] remain_q      [    9:10];
 
-    // Stages 9 to 11: log table and interpolation
-    logic        [              T_W-1:0] ln_index;
-    logic        [           STEP_W-1:0] ln_step_q;
-    logic        [             LN_W-1:0] ln_base_q        [    9:10];
-    logic        [         F_HIGH_W-1:0] ln_frac_high_q;
-    logic        [          F_LOW_W-1:0] ln_frac_low_q;
-    logic        [  STEP_W+F_HIGH_W-1:0] ln_interp_high_q;
-    logic        [   STEP_W+F_LOW_W-1:0] ln_interp_low_q;
+    // Stages 10 to 13: normalize V, table pair and interpolation
+    logic        [           LEAD_W-1:0] lead;
+    logic        [           LEAD_W-1:0] lead_q;
+    logic        [              R_W-2:0] mantissa;
+    logic        [              K_W-1:0] lm_index;
+    logic        [              L_W-1:0] octave_q;
+    logic        [             LM_W-1:0] lm_base_q;
+    logic        [        LM_STEP_W-1:0] lm_step_q;
+    logic        [              F_W-1:0] lm_frac_q;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic        [         LN_W+F_W-1:0] ln_sum;
+    logic        [         INTERP_W-1:0] interp_q;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic        [              L_W-1:0] log_base_q;
     logic        [              L_W-1:0] log_q;
 
-    // Stages 7 to 13: gain code, rounded N X1 >> (p + 14)
+    // Stages 7 to 15: gain code, rounded N X1 >> (p + 14)
     logic        [   GAIN_PRODUCT_W-1:0] gain_full_q;
     logic        [    GAIN_SCALED_W-1:0] gain_scaled_q;
     logic        [    GAIN_SCALED_W-1:0] gain_half;
-    logic        [           GAIN_W-1:0] gain_q           [    9:12];
+    logic        [           GAIN_W-1:0] gain_q        [    9:14];
     logic        [           GAIN_W-1:0] gain_out_q;
 
-    // Stages 12 and 13: scale by N and clamp
+    // Stages 14 and 15: scale by N and clamp
     /* verilator lint_off UNUSEDSIGNAL */
-    logic        [           CORR_W-1:0] corr_q;
+    logic        [      N_W+L_LOW_W-1:0] corr_low;
+    logic        [           CORR_W-1:0] corr;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic        [           CORR_W-1:0] corr_high_q;
+    logic        [              N_W-1:0] corr_low_q;
     logic        [              C_W-1:0] value_q;
 
     assign advance = !stall;
@@ -201,11 +213,14 @@ module kl_coates
       end
     end
 
+    // D - h is only used where R >= 2^23, and there it is at most 4,094 for every D, so 12 bits
+    // carry it and its product is no wider than h X1.
     always_ff @(posedge clk) begin
       if (advance) begin
         diff2_q    <= diff_q[N_W-1:0];
         log2_q[2]  <= log2_d;
         count_q[2] <= count1_q;
+        rest_q[2]  <= diff_q[CNT_W-1:0] - count1_q;
       end
     end
 
@@ -218,6 +233,7 @@ module kl_coates
         seed_q[3]  <= SEED[norm[N_W-1-:6]];
         log2_q[3]  <= log2_q[2];
         count_q[3] <= count_q[2];
+        rest_q[3]  <= rest_q[2];
       end
     end
 
@@ -230,6 +246,7 @@ module kl_coates
         seed_q[4]  <= seed_q[3];
         log2_q[4]  <= log2_q[3];
         count_q[4] <= count_q[3];
+        rest_q[4]  <= rest_q[3];
       end
     end
 
@@ -240,6 +257,7 @@ module kl_coates
         seed_q[5]  <= seed_q[4];
         log2_q[5]  <= log2_q[4];
         count_q[5] <= count_q[4];
+        rest_q[5]  <= rest_q[4];
       end
     end
 
@@ -251,24 +269,36 @@ module kl_coates
         recip_q    <= refined[SEED_W+E_W-1-:X1_W];
         log2_q[6]  <= log2_q[5];
         count_q[6] <= count_q[5];
+        rest_q[6]  <= rest_q[5];
       end
     end
 
-    // Stage 7: h X1 and N X1
+    // Stage 7: h X1, (D - h) X1 and N X1
     always_ff @(posedge clk) begin
       if (advance) begin
         ratio_full_q <= count_q[6] * recip_q;
+        rest_full_q  <= rest_q[6] * recip_q;
         gain_full_q  <= side_q[6].shots * recip_q;
         log2_q[7]    <= log2_q[6];
       end
     end
 
-    // Stage 8: R = min((h X1 << 8) >> p, 2^24 - 1)
+    // Stage 8: R and (D - h)/D, each min((x X1 << 8) >> p, 2^24 - 1)
     assign ratio_shift = {ratio_full_q, RATIO_PAD'(0)} >> log2_q[7];
+    assign rest_shift  = {rest_full_q, RATIO_PAD'(0)} >> log2_q[7];
 
     always_ff @(posedge clk) begin
       if (advance) begin
         ratio_q <= (ratio_shift[RATIO_W+RATIO_PAD-1:R_W] != '0) ? '1 : ratio_shift[R_W-1:0];
+        rest_ratio_q <= (rest_shift[RATIO_W+RATIO_PAD-1:R_W] != '0) ? '1 : rest_shift[R_W-1:0];
+      end
+    end
+
+    // Stage 9: V = 2^24 - R below one half, where the subtraction loses nothing, and (D - h)/D
+    // from one half on. An empty bin gives R = 0 and V = 0 here, which its zero result ignores.
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        remain_q[9] <= ratio_q[R_W-1] ? rest_ratio_q : R_W'(-ratio_q);
       end
     end
 
@@ -280,60 +310,79 @@ module kl_coates
       if (advance) begin
         gain_scaled_q <= GAIN_SCALED_W'(gain_full_q >> GAIN_SHIFT) >> log2_q[7];
         gain_q[9] <= (gain_half[GAIN_SCALED_W-1:GAIN_W] != '0) ? GAIN_MAX : gain_half[GAIN_W-1:0];
-        for (int stage = 10; stage <= 12; stage++) begin
+        for (int stage = 10; stage <= 14; stage++) begin
           gain_q[stage] <= gain_q[stage-1];
         end
       end
     end
 
-    // Stage 9: table pair
-    assign ln_index = ratio_q[R_W-1-:T_W];
-
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        ln_base_q[9]   <= LN_BASE[ln_index];
-        ln_step_q      <= LN_STEP[ln_index];
-        ln_frac_high_q <= ratio_q[F_W-1:F_LOW_W];
-        ln_frac_low_q  <= ratio_q[F_LOW_W-1:0];
+    // Stage 10: leading zeros e
+    always_comb begin
+      lead = '0;
+      for (int bit_index = 0; bit_index < R_W; bit_index++) begin
+        if (remain_q[9][bit_index]) begin
+          lead = LEAD_W'(R_W - 1 - bit_index);
+        end
       end
     end
 
-    // Stage 10: interpolation product in two halves
     always_ff @(posedge clk) begin
       if (advance) begin
-        ln_interp_high_q <= ln_step_q * ln_frac_high_q;
-        ln_interp_low_q  <= ln_step_q * ln_frac_low_q;
-        ln_base_q[10]    <= ln_base_q[9];
+        lead_q       <= lead;
+        remain_q[10] <= remain_q[9];
       end
     end
 
-    // Stage 11: L, with the halves added below the base so that the low carries reach it
-    assign ln_sum = {ln_base_q[10], F_W'(0)} + (LN_W + F_W)'({ln_interp_high_q, F_LOW_W'(0)})
-        + (LN_W + F_W)'(ln_interp_low_q);
+    // Stage 11: M = V << e below its leading one, table pair and e ln 2
+    assign mantissa = (R_W - 1)'(remain_q[10] << lead_q);
+    assign lm_index = mantissa[R_W-2-:K_W];
 
     always_ff @(posedge clk) begin
       if (advance) begin
-        log_q <= ln_sum[F_W+:L_W];
+        octave_q  <= L_W'(lead_q) * LM_OCTAVE;
+        lm_base_q <= LM_BASE[lm_index];
+        lm_step_q <= LM_STEP[lm_index];
+        lm_frac_q <= mantissa[F_W-1:0];
       end
     end
 
-    // Stage 12: N L
+    // Stage 12: interpolation product and e ln 2 + LM[k]
     always_ff @(posedge clk) begin
       if (advance) begin
-        corr_q <= side_q[11].shots * log_q;
+        interp_q   <= lm_step_q * lm_frac_q;
+        log_base_q <= octave_q + L_W'(lm_base_q);
       end
     end
 
-    // Stage 13: c = min(N L >> 16, 0xFFFFF), or zero, and the gain code of a cut-off bin
+    // Stage 13: L
     always_ff @(posedge clk) begin
       if (advance) begin
-        if (side_q[12].compute) begin
-          value_q <= (corr_q[CORR_W-1:C_W+CORR_SHIFT] != '0) ? C_MAX
-              : corr_q[C_W+CORR_SHIFT-1:CORR_SHIFT];
+        log_q <= log_base_q - L_W'(interp_q[INTERP_W-1:F_W]);
+      end
+    end
+
+    // Stage 14: N L in two halves. The low product only reaches the sum from bit 14 up.
+    assign corr_low = side_q[13].shots * log_q[L_LOW_W-1:0];
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        corr_high_q <= side_q[13].shots * log_q[L_W-1:L_LOW_W];
+        corr_low_q  <= corr_low[N_W+L_LOW_W-1:L_LOW_W];
+      end
+    end
+
+    // Stage 15: c = min(N L >> 20, 0xFFFFF), or zero, and the gain code of a cut-off bin
+    assign corr = corr_high_q + CORR_W'(corr_low_q);
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        if (side_q[14].compute) begin
+          value_q <= (corr[CORR_W-1:C_W+CORR_SHIFT] != '0) ? C_MAX
+              : corr[C_W+CORR_SHIFT-1:CORR_SHIFT];
         end else begin
           value_q <= '0;
         end
-        gain_out_q <= side_q[12].cutoff ? GAIN_MAX : gain_q[12];
+        gain_out_q <= side_q[14].cutoff ? GAIN_MAX : gain_q[14];
       end
     end
 

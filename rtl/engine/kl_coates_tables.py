@@ -7,10 +7,10 @@ from pathlib import Path
 
 SEED_ENTRIES = 64
 SEED_W = 16
-LN_STEPS = 64
-LN_W = 24
-LN_SCALE = 1 << 20
-LN_LAST = 8721810
+LM_STEPS = 64
+LM_W = 24
+LM_SCALE = 1 << 24
+LM_FIRST = 11629080
 RECIP_ENTRIES = 64
 RECIP_W = 17
 PARTIAL_MIN = 1
@@ -27,16 +27,21 @@ def round_half_up(value):
     return int((value + Decimal("0.5")).to_integral_value(rounding=ROUND_FLOOR))
 
 
-def ln_table():
+def lm_table():
     getcontext().prec = 60
     table = []
-    for k in range(LN_STEPS):
-        x = -(Decimal(1) - Decimal(k) / Decimal(LN_STEPS)).ln() * LN_SCALE
+    for k in range(LM_STEPS + 1):
+        x = -(Decimal(LM_STEPS + k) / Decimal(2 * LM_STEPS)).ln() * LM_SCALE
         table.append(round_half_up(x))
-    last = round_half_up(Decimal(4096).ln() * LN_SCALE)
-    assert last == LN_LAST, last
-    table.append(last)
+    assert table[0] == LM_FIRST and table[-1] == 0, table
     return table
+
+
+def lm_steps(lm):
+    steps = [lm[k] - lm[k + 1] for k in range(LM_STEPS)]
+    # The first step is the largest, which sets the width of the step table
+    assert steps == sorted(steps, reverse=True), steps
+    return steps
 
 
 def recip_table():
@@ -54,10 +59,11 @@ def rows(width, values):
 
 def render():
     seed = seed_table()
-    ln = ln_table()
+    lm = lm_table()
+    lm_step_w = max(lm_steps(lm)).bit_length()
     recip = recip_table()
     sqrt_gain = sqrt_gain_table()
-    assert max(seed) < (1 << SEED_W) and max(ln) < (1 << LN_W)
+    assert max(seed) < (1 << SEED_W) and max(lm) < (1 << LM_W)
     assert max(recip) < (1 << RECIP_W) and max(sqrt_gain) < (1 << SQRT_GAIN_W)
     # The floor multiplies only the entries it can use by a narrower operand
     assert max(recip[PARTIAL_MIN:]) < (1 << PARTIAL_RECIP_W)
@@ -67,8 +73,9 @@ package kl_coates_tables_pkg;
 
   localparam int SEED_ENTRIES = {SEED_ENTRIES};
   localparam int SEED_W = {SEED_W};
-  localparam int LN_ENTRIES = {LN_STEPS + 1};
-  localparam int LN_W = {LN_W};
+  localparam int LM_ENTRIES = {LM_STEPS + 1};
+  localparam int LM_W = {LM_W};
+  localparam int LM_STEP_W = {lm_step_w};
   localparam int RECIP_ENTRIES = {RECIP_ENTRIES};
   localparam int RECIP_W = {RECIP_W};
   localparam int PARTIAL_MIN = {PARTIAL_MIN};
@@ -82,9 +89,9 @@ package kl_coates_tables_pkg;
 {rows(SEED_W, seed)}
   }};
 
-  // -ln(1 - k/64) in UQ4.20, last entry ln(4096)
-  localparam logic [LN_W-1:0] LN[LN_ENTRIES] = '{{
-{rows(LN_W, ln)}
+  // -ln((64 + k) / 128) in UQ0.24, over a mantissa from 0.5 to 1
+  localparam logic [LM_W-1:0] LM[LM_ENTRIES] = '{{
+{rows(LM_W, lm)}
   }};
 
   // 2^16 / j for a block cut off after j bins, entry 0 unused
