@@ -116,18 +116,22 @@ def round_half_up(x):
     return int(math.floor(x + 0.5))
 
 
-LN = [round_half_up(-math.log(1.0 - k / 64.0) * 1048576.0) for k in range(64)]
-LN.append(round_half_up(math.log(4096.0) * 1048576.0))
+LM = [round_half_up(-math.log((64 + k) / 128.0) * 16777216.0) for k in range(65)]
 
 RATIO_MAX = (1 << 24) - 1
+RATIO_HALF = 1 << 23
+V_ONE = 1 << 24
+V_BITS = 24
+LM_FRAC_BITS = 17
+LM_FRAC_MASK = (1 << LM_FRAC_BITS) - 1
+C_SHIFT = 20
 GAIN_MAX = 255
 GAIN_UNITY = 4
 PARTIAL_MIN = 1
 RECIP = [0] + [(1 << 16) // j for j in range(1, 64)]
 SQRT_GAIN = [round_half_up(8.0 * math.sqrt(g)) for g in range(256)]
-FRAC_MASK = (1 << 18) - 1
 SEED_NP = np.array(SEED, dtype=np.int64)
-LN_NP = np.array(LN, dtype=np.int64)
+LM_NP = np.array(LM, dtype=np.int64)
 
 
 def isqrt(x):
@@ -138,19 +142,66 @@ def floor_log2(value):
     return int(value).bit_length() - 1
 
 
-def coates_scalar(h, d, n):
-    """Corrected count c of one bin for 1 <= h < d (UQ16.4)."""
+def reciprocal_scalar(d):
+    """(p, X1) for 1 <= D < 2^16."""
     p = floor_log2(d)
     m = (d << 16) >> p
     s = (m >> 10) & 63
     x0 = SEED[s]
     e = (1 << 17) - ((m * x0) >> 16)
-    x1 = (x0 * e) >> 16
+    return p, (x0 * e) >> 16
+
+
+def log_scalar(h, d):
+    """L = -ln(1 - h/D) in UQ5.24 for 1 <= h < D."""
+    p, x1 = reciprocal_scalar(d)
     r = min(((h * x1) << 8) >> p, RATIO_MAX)
-    t = r >> 18
-    f = r & FRAC_MASK
-    ln_value = LN[t] + (((LN[t + 1] - LN[t]) * f) >> 18)
-    return min((n * ln_value) >> 16, C_MAX)
+    if r < RATIO_HALF:
+        v = V_ONE - r
+    else:
+        v = min((((d - h) * x1) << 8) >> p, RATIO_MAX)
+    assert 1 <= v < V_ONE, (h, d, v)
+    e = V_BITS - v.bit_length()
+    mant = v << e
+    k = (mant >> LM_FRAC_BITS) & 63
+    f = mant & LM_FRAC_MASK
+    return e * LM[0] + LM[k] - (((LM[k] - LM[k + 1]) * f) >> LM_FRAC_BITS)
+
+
+def coates_scalar(h, d, n):
+    """Corrected count c of one bin for 1 <= h < d (UQ16.4)."""
+    return min((n * log_scalar(h, d)) >> C_SHIFT, C_MAX)
+
+
+def reciprocal_array(d):
+    """(p, X1) for arrays of 1 <= D < 2^16."""
+    p = np.frexp(d.astype(np.float64))[1].astype(np.int64) - 1
+    m = (d << 16) >> p
+    x0 = SEED_NP[(m >> 10) & 63]
+    e = (1 << 17) - ((m * x0) >> 16)
+    return p, (x0 * e) >> 16
+
+
+def log_array(h, d, p, x1):
+    """L in UQ5.24 for arrays of 1 <= h < D, with (p, X1) of D."""
+    r = np.minimum(((h * x1) << 8) >> p, RATIO_MAX)
+    v = np.where(r < RATIO_HALF, V_ONE - r,
+                 np.minimum((((d - h) * x1) << 8) >> p, RATIO_MAX))
+    assert v.size == 0 or (v.min() >= 1 and v.max() < V_ONE)
+    e = V_BITS - np.frexp(v.astype(np.float64))[1].astype(np.int64)
+    mant = v << e
+    k = (mant >> LM_FRAC_BITS) & 63
+    f = mant & LM_FRAC_MASK
+    return e * LM_NP[0] + LM_NP[k] - (((LM_NP[k] - LM_NP[k + 1]) * f) >> LM_FRAC_BITS)
+
+
+def coates_array(h, d, n):
+    """Corrected counts c for arrays of 1 <= h < D and N (UQ16.4)."""
+    h = np.asarray(h, dtype=np.int64)
+    d = np.asarray(d, dtype=np.int64)
+    p, x1 = reciprocal_array(d)
+    return np.minimum((np.asarray(n, dtype=np.int64) * log_array(h, d, p, x1)) >> C_SHIFT,
+                      C_MAX)
 
 
 # Registers
@@ -618,20 +669,14 @@ def pass1_correct(h, n, prm, pileup_en):
     gain = np.full(BINS, GAIN_MAX, dtype=np.int64)
     if live.any():
         dl = d[live]
-        p = np.frexp(dl.astype(np.float64))[1].astype(np.int64) - 1
-        m = (dl << 16) >> p
-        s_index = (m >> 10) & 63
-        x0 = SEED_NP[s_index]
-        e = (1 << 17) - ((m * x0) >> 16)
-        x1 = (x0 * e) >> 16
-        gain[live] = np.minimum((n * x1 + (1 << (p + 13))) >> (p + 14), GAIN_MAX)
         hl = h[live]
-        r = np.minimum(((hl * x1) << 8) >> p, RATIO_MAX)
-        t = r >> 18
-        f = r & FRAC_MASK
-        ln_value = LN_NP[t] + (((LN_NP[t + 1] - LN_NP[t]) * f) >> 18)
-        cl = np.minimum((n * ln_value) >> 16, C_MAX)
-        c[live] = np.where(hl > 0, cl, 0)
+        p, x1 = reciprocal_array(dl)
+        gain[live] = np.minimum((n * x1 + (1 << (p + 13))) >> (p + 14), GAIN_MAX)
+        calc = hl > 0
+        ln_value = log_array(hl[calc], dl[calc], p[calc], x1[calc])
+        cl = np.zeros(hl.size, dtype=np.int64)
+        cl[calc] = np.minimum((n * ln_value) >> C_SHIFT, C_MAX)
+        c[live] = cl
     pileup = int(cut_bin < BINS)
     return c, gain, pileup, cut_bin
 

@@ -8,6 +8,7 @@ import random
 import sys
 import tempfile
 from contextlib import redirect_stdout
+from decimal import ROUND_FLOOR, Decimal, getcontext
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -31,19 +32,25 @@ def test_seed_table():
     assert len(km.SEED) == 64
 
 
-def test_ln_table():
-    assert km.LN[0] == 0
-    # -ln(63/64) * 2^20 = 16513.35
-    assert km.LN[1] == 16513
-    # -ln(49/64) * 2^20 = 280035.63, -ln(48/64) * 2^20 = 301656.52
-    assert km.LN[15] == 280036
-    assert km.LN[16] == 301657
-    # ln 2 * 2^20 = 726817.498
-    assert km.LN[32] == 726817
-    # ln 64 * 2^20 = 4360904.99
-    assert km.LN[63] == 4360905
-    assert km.LN[64] == 8721810
-    assert len(km.LN) == 65
+def test_log_table():
+    # -ln(64/128) * 2^24 = 11629079.97
+    assert km.LM[0] == 11629080
+    # -ln(65/128) * 2^24 = 11368962.88
+    assert km.LM[1] == 11368963
+    # -ln(80/128) * 2^24 = 7885352.41
+    assert km.LM[16] == 7885352
+    # -ln(96/128) * 2^24 = 4826504.27
+    assert km.LM[32] == 4826504
+    # -ln(127/128) * 2^24 = 131586.68
+    assert km.LM[63] == 131587
+    assert km.LM[64] == 0
+    assert len(km.LM) == 65
+    # every entry against a long-hand logarithm, none near a rounding tie
+    getcontext().prec = 40
+    for k in range(65):
+        exact = -(Decimal(64 + k) / Decimal(128)).ln() * (1 << 24)
+        assert km.LM[k] == int((exact + Decimal("0.5")).to_integral_value(rounding=ROUND_FLOOR)), k
+        assert k == 64 or abs(exact % 1 - Decimal("0.5")) > Decimal("0.001"), k
 
 
 # Pass 1
@@ -51,8 +58,12 @@ def test_ln_table():
 def test_coates_value():
     # N = 64, S = 0, h = 16: D = 64, p = 6, m = 65536, s = 0, X0 = 65028,
     # E = 131072 - 65028 = 66044, X1 = 65028 * 66044 >> 16 = 65532,
-    # R = (16 * 65532 << 8) >> 6 = 4194048, t = 15, f = 261888,
-    # L = 280036 + (21621 * 261888 >> 18) = 301635, c = 64 * 301635 >> 16 = 294
+    # R = (16 * 65532 << 8) >> 6 = 4194048 < 2^23, V = 2^24 - R = 12583168, e = 0,
+    # k = 96 & 63 = 32, f = 256, L = 4826504 - ((4826504 - 4652646) * 256 >> 17) = 4826165,
+    # c = 64 * 4826165 >> 20 = 294
+    assert km.reciprocal_scalar(64) == (6, 65532)
+    assert km.LM[33] == 4652646
+    assert km.log_scalar(16, 64) == 4826165
     assert km.coates_scalar(16, 64, 64) == 294
     prm = km.Params()
     h = np.zeros(km.BINS, dtype=np.int64)
@@ -70,11 +81,36 @@ def test_coates_second_bin():
     # 2^24 // 225 = 74565 -> X0 = 37283
     assert km.SEED[48] == 37283
     # m * X0 >> 16 = 65245, E = 65827, X1 = 37283 * 65827 >> 16 = 37448
-    # R = (8 * 37448 << 8) >> 5 = 2396672, t = 9, f = 37376
-    # LN[9] = round(158911.59) = 158912, LN[10] = round(178152.05) = 178152
-    assert km.LN[9] == 158912 and km.LN[10] == 178152
-    # L = 158912 + (19240 * 37376 >> 18) = 161655, c = 64 * 161655 >> 16 = 157
+    assert km.reciprocal_scalar(56) == (5, 37448)
+    # R = (8 * 37448 << 8) >> 5 = 2396672, V = 14380544, e = 0, k = 109 & 63 = 45,
+    # f = 14380544 - 109 * 2^17 = 93696
+    assert km.LM[45] == 2695803 and km.LM[46] == 2542585
+    # L = 2695803 - (153218 * 93696 >> 17) = 2586277, c = 64 * 2586277 >> 20 = 157
+    assert km.log_scalar(8, 56) == 2586277
     assert km.coates_scalar(8, 56, 64) == 157
+
+
+def test_coates_near_cutoff():
+    # h = 63, D = 64: R = 63 * 65532 * 4 = 16514064 >= 2^23, so V comes from D - h = 1:
+    # V = (65532 << 8) >> 6 = 262128, 18 bits, e = 6, M = 16776192, k = 127 & 63 = 63,
+    # f = 16776192 - 127 * 2^17 = 130048,
+    # L = 6 * 11629080 + 131587 - (131587 * 130048 >> 17) = 69775509 (4.15894, ln 64 = 4.15888)
+    assert km.log_scalar(63, 64) == 69775509
+    # c = 64 * 69775509 >> 20 = 4258, float 4258.7
+    assert km.coates_scalar(63, 64, 64) == 4258
+    # h = 4095, D = 4096, N = 65535: N L >> 20 = 8721933, saturated
+    assert (65535 * km.log_scalar(4095, 4096)) >> 20 > km.C_MAX
+    assert km.coates_scalar(4095, 4096, 65535) == km.C_MAX
+
+
+def test_coates_small_ratio():
+    # h = 1, D = N = 65535: p = 15, X1 = 32768, R = 256, V = 2^24 - 256, e = 0, k = 63,
+    # f = 130816, L = 131587 - (131587 * 130816 >> 17) = 258 against 256.006,
+    # the largest relative error of the log (0.78 %)
+    assert km.reciprocal_scalar(65535) == (15, 32768)
+    assert km.log_scalar(1, 65535) == 258
+    # c = 65535 * 258 >> 20 = 16, one count
+    assert km.coates_scalar(1, 65535, 65535) == 16
 
 
 def scalar_pass1(h, n, dmin):
@@ -124,21 +160,99 @@ def test_gain_codes():
     assert km.RECIP[1] == 65536 and km.RECIP[8] == 8192 and km.RECIP[60] == 1092
 
 
-def test_coates_accuracy():
-    # the reciprocal, the ratio and the table stay within 0.6 % of the float
-    # correction for h/D from 0.05 to 0.9
-    n = 3000
-    worst = 0.0
-    for d in range(2, 3000, 13):
-        for h in range(1, d):
-            ratio = h / d
-            if ratio < 0.05:
-                continue
-            if ratio > 0.9:
-                break
-            exact = -n * math.log(1.0 - ratio)
-            worst = max(worst, abs(km.coates_scalar(h, d, n) / 16.0 - exact) / exact)
-    assert worst < 0.006, worst
+# Error bound: L within 1 % of -ln(1 - h/D), c within 1 % plus 1/16 count of
+# -N ln(1 - h/D) unless it saturates
+LOG_BOUND = 0.01
+C_SLACK = 1.0 / 16.0
+
+
+def log_error(h, d, log_value):
+    exact = -np.log1p(-h / d)
+    return np.abs(log_value / float(1 << 24) - exact) / exact
+
+
+def check_c_bound(h, d, n, c):
+    exact = -n * np.log1p(-h / d)
+    unsaturated = (n * km.log_array(h, d, *km.reciprocal_array(d))) >> km.C_SHIFT
+    live = unsaturated <= km.C_MAX
+    excess = np.abs(c / 16.0 - exact) - (LOG_BOUND * exact + C_SLACK)
+    assert (c[~live] == km.C_MAX).all()
+    worst = int(np.argmax(np.where(live, excess, -np.inf)))
+    assert excess[worst] <= 0.0, (int(h[worst]), int(d[worst]), int(n[worst]), int(c[worst]),
+                                  float(exact[worst]))
+    return int(live.sum())
+
+
+def all_pairs(d_first, d_last):
+    d = np.arange(d_first, d_last + 1, dtype=np.int64)
+    h = np.arange(1, km.CNT_MAX + 1, dtype=np.int64)
+    d_grid, h_grid = np.meshgrid(d, h)
+    keep = h_grid < d_grid
+    return h_grid[keep], d_grid[keep]
+
+
+def last_sixty_fourth():
+    """Every h in the last 1/64 of D before the cut-off (h = D - 1 at least), up to h = 4095."""
+    pairs = [(h, d) for d in range(2, 4161)
+             for h in range(min(d - 1, d - d // 64), min(d, km.CNT_MAX + 1))]
+    h, d = np.array(pairs, dtype=np.int64).T
+    return h, d
+
+
+def test_log_bound_every_pair():
+    # every h with every D up to 4,096, where the ratio reaches the cut-off
+    h, d = all_pairs(2, 4096)
+    p, x1 = km.reciprocal_array(d)
+    error = log_error(h, d, km.log_array(h, d, p, x1))
+    assert h.size == 4095 * 4096 // 2
+    assert error.max() <= LOG_BOUND, float(error.max())
+
+
+def test_log_bound_large_d():
+    # every D above 4,096 with h = 1, 2, 4,095 and two random h
+    rng = np.random.default_rng(11)
+    d = np.arange(4097, 65536, dtype=np.int64)
+    for h in (np.ones_like(d), 2 * np.ones_like(d), np.full_like(d, km.CNT_MAX),
+              rng.integers(1, km.CNT_MAX + 1, d.size), rng.integers(1, 64, d.size)):
+        error = log_error(h, d, km.log_array(h, d, *km.reciprocal_array(d)))
+        assert error.max() <= LOG_BOUND, float(error.max())
+
+
+def test_coates_bound_near_cutoff():
+    # h in the last 1/64 of D, with N = D and with a random N up to 65,535
+    h, d = last_sixty_fourth()
+    assert h.size > 130000
+    error = log_error(h, d, km.log_array(h, d, *km.reciprocal_array(d)))
+    assert error.max() <= LOG_BOUND, float(error.max())
+    rng = np.random.default_rng(5)
+    checked = 0
+    for n in (d.copy(), rng.integers(d, 65536), np.full_like(d, 65535)):
+        c = km.coates_array(h, d, n)
+        checked += check_c_bound(h, d, n, c)
+    assert checked > 130000
+
+
+def test_coates_bound_random():
+    rng = np.random.default_rng(3)
+    d = rng.integers(2, 65536, 200000)
+    h = np.minimum(rng.integers(1, d), km.CNT_MAX)
+    n = rng.integers(d, 65536)
+    assert check_c_bound(h, d, n, km.coates_array(h, d, n)) > 190000
+
+
+def test_scalar_matches_array():
+    h, d = last_sixty_fourth()
+    rng = np.random.default_rng(9)
+    n = rng.integers(d, 65536)
+    step = np.arange(h.size) % 7 == 0
+    extra_h, extra_d = all_pairs(4090, 4096)
+    h = np.concatenate((h[step], extra_h, [1, 1, 4095, 63, 8]))
+    d = np.concatenate((d[step], extra_d, [65535, 2, 65535, 64, 56]))
+    n = np.concatenate((n[step], np.full(extra_h.size, 65535), [65535, 2, 65535, 64, 64]))
+    expected = km.coates_array(h, d, n)
+    for index in range(h.size):
+        value = km.coates_scalar(int(h[index]), int(d[index]), int(n[index]))
+        assert value == expected[index], (int(h[index]), int(d[index]), int(n[index]))
 
 
 def test_pileup_cutoff():
