@@ -2,13 +2,16 @@
 """Vectors for the Coates pipeline testbench, from the pass 1 formulas of the interface specification.
 
 Each line of OUTDIR/vectors.txt holds, in hex: h, S, N, PILEUP_DMIN, then c, the gain code g and the
-cut-off flag with pile-up correction, and c without it (where g is 4 and nothing is cut off).
+cut-off flag with pile-up correction, and c without it (where g is 4 and nothing is cut off). The last
+field is -N ln(1 - h/D) in sixteenths of a count, in decimal, or 0 where c is not computed.
 """
 
 import argparse
 import math
 import random
+import sys
 from collections import Counter
+from decimal import ROUND_FLOOR, Decimal, localcontext
 from pathlib import Path
 
 CNT_MAX = (1 << 12) - 1
@@ -17,30 +20,31 @@ N_MAX = (1 << 16) - 1
 N_REAL_MAX = 4095 * 16
 C_MAX = (1 << 20) - 1
 R_MAX = (1 << 24) - 1
+R_HALF = 1 << 23
 GAIN_MAX = 255
-LN_SCALE = float(1 << 20)
-LN_LAST = 8721810
+LOG_HALF = 11629080
+LOG_BOUND = 0.01
+C_SLACK = 1.0
 
 
 def make_seed():
     return [(2**24 // (129 + 2 * s) + 1) >> 1 for s in range(64)]
 
 
-def make_ln():
+def make_log():
+    """-ln((64 + k) / 128) in UQ0.24, rounded to nearest with ties up, k = 0 to 64."""
     table = []
-    for k in range(64):
-        x = -math.log(1.0 - k / 64.0) * LN_SCALE
-        # Far enough from a tie that double precision rounds it right
-        assert k == 0 or abs(x - math.floor(x) - 0.5) > 1e-6, k
-        table.append(math.floor(x + 0.5))
-    last = math.floor(math.log(4096.0) * LN_SCALE + 0.5)
-    assert last == LN_LAST, last
-    table.append(last)
+    with localcontext() as ctx:
+        ctx.prec = 40
+        for k in range(65):
+            exact = -(Decimal(64 + k) / 128).ln() * (1 << 24)
+            table.append(int((exact + Decimal("0.5")).to_integral_value(rounding=ROUND_FLOOR)))
+    assert table[0] == LOG_HALF and table[64] == 0, (table[0], table[64])
     return table
 
 
 SEED = make_seed()
-LN = make_ln()
+LM = make_log()
 
 
 class Coverage:
@@ -49,6 +53,10 @@ class Coverage:
         self.seed_index = set()
         self.log_index = set()
         self.log2 = set()
+        self.shifts = set()
+        self.from_difference = 0
+        self.ratio_edges = set()
+        self.fraction_ends = set()
         self.ratio_clamped = 0
         self.value_clamped = 0
         self.gains = set()
@@ -85,6 +93,39 @@ def gain_code(n, d, cov=None):
     return g
 
 
+def coates_log(h, d, p, x1, cov=None):
+    """L = -ln(1 - h/D) in UQ5.24, with p and X1 of D."""
+    r = ((h * x1) << 8) >> p
+    if r > R_MAX:
+        r = R_MAX
+        if cov:
+            cov.ratio_clamped += 1
+    if r < R_HALF:
+        v = (1 << 24) - r
+    else:
+        v = min((((d - h) * x1) << 8) >> p, R_MAX)
+    assert v >= 1, (h, d)
+
+    # Normalize V to 2^23 <= M < 2^24
+    shift = 0
+    mant = v
+    while mant < (1 << 23):
+        mant <<= 1
+        shift += 1
+    k = (mant >> 17) - 64
+    f = mant - ((64 + k) << 17)
+    value = shift * LOG_HALF + LM[k] - (((LM[k] - LM[k + 1]) * f) >> 17)
+    if cov:
+        cov.log_index.add(k)
+        cov.shifts.add(shift)
+        cov.from_difference += int(r >= R_HALF)
+        if r in (R_HALF - 1, R_HALF):
+            cov.ratio_edges.add(r)
+        if f in (0, (1 << 17) - 1):
+            cov.fraction_ends.add(f)
+    return value
+
+
 def correct(h, s, n, dmin, cov=None):
     """Return (c, g, cutoff) with pile-up correction."""
     d = n - s
@@ -97,22 +138,14 @@ def correct(h, s, n, dmin, cov=None):
     else:
         kind = "compute"
         p, x1, s_index = reciprocal(d)
-        r = ((h * x1) << 8) >> p
-        if r > R_MAX:
-            r = R_MAX
-            if cov:
-                cov.ratio_clamped += 1
-        t = r >> 18
-        f = r & ((1 << 18) - 1)
-        ln = LN[t] + (((LN[t + 1] - LN[t]) * f) >> 18)
-        c = (n * ln) >> 16
+        log_value = coates_log(h, d, p, x1, cov)
+        c = (n * log_value) >> 20
         if c > C_MAX:
             c = C_MAX
             if cov:
                 cov.value_clamped += 1
         if cov:
             cov.seed_index.add(s_index)
-            cov.log_index.add(t)
             cov.log2.add(p)
         result = (c, gain_code(n, d, cov), 0)
     if cov:
@@ -209,6 +242,27 @@ def vectors(rng, random_count):
         for h in range(1, CNT_MAX + 1):
             add(h, N_MAX - d, N_MAX, 8)
 
+    # h/D at one half, where V switches to D - h, with R on both sides of 2^23 and at it
+    for d in range(2, 8192):
+        for h in (d // 2, d // 2 + 1):
+            if h < d and h <= CNT_MAX:
+                n = rng.randint(d, N_MAX)
+                add(h, n - d, n, 0)
+
+    # Near the cut-off: every h in the last 1/64 of D (h = D - 1 at least) for every D that a
+    # 12-bit h reaches there, at N = D and at a random larger N that keeps c below saturation,
+    # and h = D - 1 at a random N and at the largest N, where c mostly saturates
+    for d in range(2, 4161):
+        for h in range(min(d - 1, d - d // 64), min(d, CNT_MAX + 1)):
+            add(h, 0, d, rng.choice((0, min(d, 8))))
+            unsaturated = int(C_MAX / (-16.0 * math.log1p(-h / d)))
+            n = rng.randint(d, max(d, min(N_MAX, unsaturated)))
+            add(h, n - d, n, rng.choice((0, 8)))
+        if d <= CNT_MAX + 1:
+            n = rng.randint(d, N_MAX)
+            add(d - 1, n - d, n, 0)
+            add(d - 1, N_MAX - d, N_MAX, 0)
+
     # Random: realistic spans, sums along a pixel, and raw 23-bit sums
     for _ in range(random_count):
         choice = rng.random()
@@ -229,6 +283,25 @@ def vectors(rng, random_count):
     return out
 
 
+def float_correction(h, s, n):
+    """-N ln(1 - h/D) in sixteenths of a count."""
+    return -16.0 * n * math.log1p(-h / (n - s))
+
+
+def within_bound(c, exact):
+    """c against the float value: within 1% plus 1/16 count, or saturated where the bound allows."""
+    if c == C_MAX:
+        return exact * (1.0 + LOG_BOUND) + C_SLACK >= C_MAX
+    return abs(c - exact) <= LOG_BOUND * exact + C_SLACK
+
+
+def log_error(h, d):
+    """Relative error of L against -ln(1 - h/D)."""
+    p, x1, _ = reciprocal(d)
+    exact = -math.log1p(-h / d)
+    return abs(coates_log(h, d, p, x1) / float(1 << 24) - exact) / exact
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("outdir", type=Path)
@@ -240,16 +313,39 @@ def main():
     cov = Coverage()
     args.outdir.mkdir(parents=True, exist_ok=True)
     lines = []
+    outside = []
+    worst = 0.0
     for h, s, n, dmin in vectors(rng, args.random):
         c, g, cutoff = correct(h, s, n, dmin, cov)
         plain = h * 16
-        lines.append(f"{h:03x} {s:06x} {n:04x} {dmin:04x} {c:05x} {g:02x} {cutoff:x} {plain:05x}\n")
+        exact = 0.0
+        if h > 0 and not cutoff:
+            exact = float_correction(h, s, n)
+            relative = log_error(h, n - s)
+            if not within_bound(c, exact) or relative > LOG_BOUND:
+                outside.append(f"h {h} S {s} N {n}: c {c}, float {exact:.3f}, "
+                               f"log off by {100 * relative:.2f}%")
+            if c < C_MAX:
+                worst = max(worst, abs(c - exact) / (LOG_BOUND * exact + C_SLACK))
+        lines.append(f"{h:03x} {s:06x} {n:04x} {dmin:04x} {c:05x} {g:02x} {cutoff:x} {plain:05x} "
+                     f"{exact:.4f}\n")
+
+    # The stated error bound, against floating point
+    (args.outdir / "vectors.txt").unlink(missing_ok=True)
+    if outside:
+        for line in outside[:20]:
+            print(f"outside the error bound: {line}", file=sys.stderr)
+        sys.exit(f"{len(outside)} vectors outside the error bound")
     (args.outdir / "vectors.txt").write_text("".join(lines))
 
     # Coverage of the cases the testbench must see
     assert all(cov.kinds[k] > 0 for k in ("cutoff_low", "cutoff_full", "empty", "compute"))
     assert cov.seed_index == set(range(64))
     assert cov.log_index == set(range(64))
+    assert cov.shifts == set(range(13)), sorted(cov.shifts)
+    assert cov.from_difference > 0
+    assert cov.ratio_edges == {R_HALF - 1, R_HALF}, cov.ratio_edges
+    assert cov.fraction_ends == {0, (1 << 17) - 1}, cov.fraction_ends
     assert cov.log2 == set(range(1, 16))
     assert cov.value_clamped > 0
     # D <= N, so N/D is at least 1.0 (code 4), apart from N = 0
@@ -258,7 +354,8 @@ def main():
     assert cov.gain_clamped > 0 and cov.gain_ties > 0
     print(f"{len(lines)} vectors, kinds {dict(cov.kinds)}, value clamped {cov.value_clamped}, "
           f"ratio clamped {cov.ratio_clamped}, gain clamped {cov.gain_clamped}, "
-          f"gain ties {cov.gain_ties}")
+          f"gain ties {cov.gain_ties}, log from D - h {cov.from_difference}, "
+          f"largest error {worst:.3f} of the bound")
 
 
 if __name__ == "__main__":

@@ -9,6 +9,9 @@ module tb_kl_coates;
   localparam int STALL_PERCENT = 15;
   localparam int REPORT_LIMIT = 20;
   localparam logic [GAIN_W-1:0] GAIN_UNITY = GAIN_W'(4);
+  localparam logic [C_W-1:0] C_MAX = '1;
+  localparam real LOG_BOUND = 0.01;
+  localparam real C_SLACK = 1.0;
 
   typedef struct {
     logic [CNT_W-1:0]  count;
@@ -19,6 +22,7 @@ module tb_kl_coates;
     logic [GAIN_W-1:0] gain;
     logic              cutoff;
     logic [C_W-1:0]    plain;
+    real               exact;
   } vector_t;
 
   vector_t              vectors      [$];
@@ -50,6 +54,9 @@ module tb_kl_coates;
   int                   full_seen;
   int                   plain_seen;
   int                   errors;
+  int                   float_checked;
+  int                   float_failed;
+  bit                   failed_vectors[int];
   int                   stall_holds;
   longint               cycle;
 
@@ -117,11 +124,11 @@ module tb_kl_coates;
     if (fd == 0) begin
       $fatal(1, "cannot open vector file %s", path);
     end
-    fields = 8;
-    while (fields == 8) begin
+    fields = 9;
+    while (fields == 9) begin
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %f\n",
           entry.count,
           entry.sum,
           entry.shots,
@@ -129,9 +136,10 @@ module tb_kl_coates;
           entry.value,
           entry.gain,
           entry.cutoff,
-          entry.plain
+          entry.plain,
+          entry.exact
       );
-      if (fields == 8) begin
+      if (fields == 9) begin
         vectors.push_back(entry);
       end else if (fields > 0) begin
         $fatal(1, "malformed line %0d in %s", vectors.size() + 1, path);
@@ -177,6 +185,9 @@ module tb_kl_coates;
   // Result checks, in order
   task automatic report(string what, int index, string detail);
     errors++;
+    if (index >= 0 && index < vector_count) begin
+      failed_vectors[index] = 1'b1;
+    end
     if (errors <= REPORT_LIMIT) begin
       $error("%s vector %0d: %s", what, index, detail);
     end
@@ -192,6 +203,16 @@ module tb_kl_coates;
     return $sformatf("c %h g %0d cut-off %b", value, gain, cutoff);
   endfunction
 
+  // c against -N ln(1 - h/D) within 1% plus 1/16 count, or saturated where the bound allows
+  function automatic bit within_bound(logic [C_W-1:0] value, real exact);
+    real slack;
+    slack = LOG_BOUND * exact + C_SLACK;
+    if (value == C_MAX) begin
+      return exact + slack >= real'(C_MAX);
+    end
+    return real'(value) - exact <= slack && exact - real'(value) <= slack;
+  endfunction
+
   task automatic check_full(int index);
     if (index >= vector_count || full_tag != TAG_W'(index)) begin
       report("full", index, $sformatf("out of order, tag %0d", full_tag));
@@ -204,6 +225,14 @@ module tb_kl_coates;
              ", expected ",
              result(vectors[index].value, vectors[index].gain, vectors[index].cutoff)
              });
+    end
+    if (index < vector_count && !vectors[index].cutoff && vectors[index].count != 0) begin
+      float_checked++;
+      if (!within_bound(full_value, vectors[index].exact)) begin
+        float_failed++;
+        report("bound", index, $sformatf(
+               "%s: c %0d, float %.3f", inputs(index), full_value, vectors[index].exact));
+      end
     end
   endtask
 
@@ -262,7 +291,10 @@ module tb_kl_coates;
   // Sequence and watchdog
   initial begin
     longint limit;
+    int failed;
     errors = 0;
+    float_checked = 0;
+    float_failed = 0;
     full_seen = 0;
     plain_seen = 0;
     stall_holds = 0;
@@ -285,14 +317,16 @@ module tb_kl_coates;
     if (full_valid || plain_valid) begin
       report("drain", vector_count, "extra result after the last vector");
     end
-    $display("coates: %0d vectors, %0d cycles, %0d stalled results held, %0d errors", vector_count,
-             cycle, stall_holds, errors);
-    if (errors == 0 && stall_holds > 0) begin
+    $display("coates: %0d vectors, %0d cycles, %0d stalled results held, %0d float checks",
+             vector_count, cycle, stall_holds, float_checked);
+    $display("coates: %0d errors, %0d outside the float bound", errors, float_failed);
+    if (errors == 0 && stall_holds > 0 && float_checked > 0) begin
       $display("PASS");
       $display("%0d passed, 0 failed", vector_count);
     end else begin
+      failed = failed_vectors.num() > 0 ? failed_vectors.num() : 1;
       $display("FAIL");
-      $display("%0d passed, %0d failed", vector_count - errors, errors);
+      $display("%0d passed, %0d failed", vector_count - failed, failed);
       $error("coates testbench failed");
     end
     $finish;
