@@ -37,9 +37,9 @@ module kl_floor
   localparam logic [OFFSET_W-1:0] OFFSET_LAST = '1;
   localparam logic [BLOCK_W-1:0] BLOCK_LAST = '1;
   localparam logic [FLOOR_W-1:0] AMBIENT_MAX = FLOOR_W'((1 << AMBIENT_W) - 1);
-  localparam int RECIP_LOW_W = PARTIAL_RECIP_W / 2;  // the product is taken in two halves
-  localparam int RECIP_HIGH_W = PARTIAL_RECIP_W - RECIP_LOW_W;
-  localparam int HIGH_PRODUCT_W = BLOCK_SUM_W + RECIP_HIGH_W;
+  localparam int RECIP_PART_W = (PARTIAL_RECIP_W + 2) / 3;  // the product is taken in three parts
+  localparam int RECIP_LOW_W = PARTIAL_RECIP_W - 2 * RECIP_PART_W;
+  localparam int PART_PRODUCT_W = BLOCK_SUM_W + RECIP_PART_W;
   localparam int LOW_PRODUCT_W = BLOCK_SUM_W + RECIP_LOW_W;
   localparam int MEAN_PRODUCT_W = BLOCK_SUM_W + PARTIAL_RECIP_W;
   localparam int PARTIAL_SHIFT = 16;
@@ -62,7 +62,8 @@ module kl_floor
   logic                       mean_valid_q;
   logic [        BLOCK_W-1:0] mean_index_q;
   logic [        FLOOR_W-1:0] mean_full_q;
-  logic [ HIGH_PRODUCT_W-1:0] mean_high_q;
+  logic [ PART_PRODUCT_W-1:0] mean_high_q;
+  logic [ PART_PRODUCT_W-1:0] mean_middle_q;
   logic [  LOW_PRODUCT_W-1:0] mean_low_q;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ MEAN_PRODUCT_W-1:0] cut_product;
@@ -148,7 +149,8 @@ module kl_floor
     end
   end
 
-  assign cut_product = {mean_high_q, RECIP_LOW_W'(0)} + MEAN_PRODUCT_W'(mean_low_q);
+  assign cut_product = {mean_high_q, (RECIP_PART_W + RECIP_LOW_W)'(0)}
+      + MEAN_PRODUCT_W'({mean_middle_q, RECIP_LOW_W'(0)}) + MEAN_PRODUCT_W'(mean_low_q);
 
   always_ff @(posedge clk) begin
     if (block_close_q) begin
@@ -159,12 +161,13 @@ module kl_floor
       close_used_q  <= !block_cut_q || cut_offset_q >= OFFSET_W'(PARTIAL_MIN);
     end
     if (close_valid_q) begin
-      mean_index_q <= close_index_q;
-      mean_full_q  <= close_sum_q[BLOCK_SUM_W-1:OFFSET_W];
-      mean_high_q  <= close_sum_q * close_recip_q[PARTIAL_RECIP_W-1:RECIP_LOW_W];
-      mean_low_q   <= close_sum_q * close_recip_q[RECIP_LOW_W-1:0];
-      mean_cut_q   <= close_cut_q;
-      mean_used_q  <= close_used_q;
+      mean_index_q  <= close_index_q;
+      mean_full_q   <= close_sum_q[BLOCK_SUM_W-1:OFFSET_W];
+      mean_high_q   <= close_sum_q * close_recip_q[PARTIAL_RECIP_W-1-:RECIP_PART_W];
+      mean_middle_q <= close_sum_q * close_recip_q[RECIP_LOW_W+:RECIP_PART_W];
+      mean_low_q    <= close_sum_q * close_recip_q[RECIP_LOW_W-1:0];
+      mean_cut_q    <= close_cut_q;
+      mean_used_q   <= close_used_q;
     end
     if (mean_valid_q) begin
       mean_q[mean_index_q] <= mean_cut_q ? cut_product[PARTIAL_SHIFT+:FLOOR_W] : mean_full_q;
