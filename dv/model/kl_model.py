@@ -288,6 +288,7 @@ class Scene:
     test: str = ""
     resets: list = field(default_factory=list)
     apb: list = field(default_factory=list)
+    reads: list = field(default_factory=list)
     strobes: list = field(default_factory=list)
     events: list = field(default_factory=list)
     objects: list = field(default_factory=list)
@@ -317,6 +318,11 @@ def parse_scene(path):
                 elif kind == "apb":
                     edge = int(parts[1])
                     scene.apb.append((edge, int(parts[2], 16), int(parts[3], 16)))
+                    last_edge = max(last_edge, edge)
+                elif kind == "read":
+                    edge = int(parts[1])
+                    scene.reads.append((edge, int(parts[2], 16), int(parts[3], 16),
+                                        int(parts[4])))
                     last_edge = max(last_edge, edge)
                 elif kind == "strobe":
                     edge = int(parts[1])

@@ -105,6 +105,10 @@ module kl_hist_mon
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       foreach (pipe[engine, stage]) pipe[engine][stage] = '0;
+
+      // A reset ends a drain half way
+      foreach (seen_count[bank]) seen_count[bank] = 0;
+      foreach (seen[bank, lane, word]) seen[bank][lane][word] = 1'b0;
     end else begin
       request_t request0;
       request_t request1;
