@@ -9,6 +9,7 @@ from collections import defaultdict
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import kl_check_regs  # noqa: E402
 import kl_float  # noqa: E402
 import kl_model as km  # noqa: E402
 
@@ -53,6 +54,7 @@ class Checker:
         self.failed = set()
         self.passed = set()
         self.other_failures = []
+        self.infos = {}
 
     def say(self, text):
         self.out.append(text)
@@ -164,6 +166,9 @@ def check_segment(chk, seg_index, segment, beats, hist_rows, snap_rows, stats):
 
     results = km.process_segment(segment, scene, dropped)
     result_of = {r.frame.seq: r for r in results}
+    settled = max((e for e in scene.settled
+                   if segment.reset_last < e <= (segment.end_edge if segment.end_edge >= 0
+                                                 else scene.end)), default=-1)
 
     # frame order and record count
     expected_next = 0
@@ -200,7 +205,10 @@ def check_segment(chk, seg_index, segment, beats, hist_rows, snap_rows, stats):
 
     # frames not seen
     for frame in closed[expected_next:]:
-        if segment.cut_by_reset:
+        if frame.close_edge < settled:
+            chk.case(("frame", seg_index, frame.seq), frame.number, None, "records",
+                     f"16 records before edge {settled}", "none")
+        elif segment.cut_by_reset:
             chk.say(f"NOTE segment {seg_index}: frame {frame.number} not reported before reset")
         elif frame.last_strobe + LATENCY_TARGET > scene.end or frame.close_edge > scene.end:
             chk.say(f"NOTE frame {frame.number} still pending at the end edge {scene.end}")
@@ -218,6 +226,7 @@ def check_segment(chk, seg_index, segment, beats, hist_rows, snap_rows, stats):
             check_run(chk, seg_index, run, checked)
         run = []
 
+    chk.infos[seg_index] = (dropped, checked)
     last_read = {}
     if hist_rows is not None:
         last_read = check_hist(chk, seg_index, closed, dropped, checked, hist_rows)
@@ -266,13 +275,15 @@ def check_run(chk, seg_index, run, checked):
     for lane in range(km.LANES):
         expected = sum(f.drops(lane, True) for f in run)
         expected_hot = max(f.hot[lane] for f in run)
-        seen = seen_hot = 0
+        seen = seen_hot = saturated = 0
         for frame in run:
             for _, beats in checked.get(frame.seq, []):
                 if (beats[0] >> 16 & 0xF) == lane:
                     seen += beats[0] >> 36 & 0xFFF
                     seen_hot |= beats[0] >> 53 & 1
-        bad = (seen != expected) if complete else (seen > expected)
+                    saturated += (beats[0] >> 36 & 0xFFF) == km.CNT_MAX
+        # a batch that saturates at 4,095 loses the rest of its count
+        bad = (seen != expected) if complete and not saturated else (seen > expected)
         bad_hot = complete and seen_hot != expected_hot
         for frame in run:
             key = ("frame", seg_index, frame.seq)
@@ -436,7 +447,7 @@ def main(argv=None):
         chk.fail_other(str(err))
         return finish(chk, args, {})
 
-    segments = km.run_scene(scene)
+    segments = kl_check_regs.RegReplay(scene).run()
     chk.segments = segments
     stats = {"latency": [], "latency_overrun": [], "latency_dropped": [], "range_error": [],
              "not_peak": 0}
@@ -454,6 +465,11 @@ def main(argv=None):
         check_segment(chk, index, segment, [(e, d, l) for e, d, l in rec_parts[index]],
                       hist_parts[index] if hist_parts else None,
                       snap_parts[index] if snap_parts else None, stats)
+    if scene.reads:
+        judged = kl_check_regs.check_registers(chk, scene, segments, chk.infos, snap_parts,
+                                               segment_of)
+        bad = sum(1 for key in chk.failed if key[0] == "read")
+        chk.say(f"register reads: {judged} judged, {bad} departing from the model")
     return finish(chk, args, stats)
 
 

@@ -289,6 +289,7 @@ class Scene:
     resets: list = field(default_factory=list)
     apb: list = field(default_factory=list)
     reads: list = field(default_factory=list)
+    settled: list = field(default_factory=list)
     strobes: list = field(default_factory=list)
     events: list = field(default_factory=list)
     objects: list = field(default_factory=list)
@@ -324,6 +325,8 @@ def parse_scene(path):
                     scene.reads.append((edge, int(parts[2], 16), int(parts[3], 16),
                                         int(parts[4])))
                     last_edge = max(last_edge, edge)
+                elif kind == "settled":
+                    scene.settled.append(int(parts[1]))
                 elif kind == "strobe":
                     edge = int(parts[1])
                     scene.strobes.append((edge, int(parts[2])))

@@ -257,6 +257,7 @@ task automatic stress_reset(bit final_reset);
   longint unsigned first;
   longint unsigned last;
   logic [31:0] data;
+  logic [31:0] rdata;
   logic [11:0] address;
   bit write;
   bit slverr;
@@ -301,7 +302,7 @@ task automatic stress_reset(bit final_reset);
   write = stress_rng.chance(0.5);
   address = write ? 12'(REG_FRAME_CFG + 4 * stress_rng.below(14)) : stress_any_address();
   data = write ? stress_param_value(address, quiet) : '0;
-  apb.transfer(write, address, data, data, slverr, done_edge);
+  apb.transfer(write, address, data, rdata, slverr, done_edge);
   if (done_edge != last + 2) begin
     report_error($sformatf("APB access after reset ended at edge %0d, not %0d", done_edge, last + 2));
   end
@@ -309,7 +310,7 @@ task automatic stress_reset(bit final_reset);
     report_error($sformatf("APB write %03h after reset: pslverr %0b", address, slverr));
   end
   if (!write) begin
-    $fwrite(scene_fd, "read %0d %03h %08h %0d\n", done_edge, address, data, slverr);
+    $fwrite(scene_fd, "read %0d %03h %08h %0d\n", done_edge, address, rdata, slverr);
     if (slverr !== !stress_mapped(address)) begin
       report_error($sformatf("APB read %03h after reset: pslverr %0b", address, slverr));
     end
@@ -451,7 +452,7 @@ task automatic stress_run(stress_profile_t profile);
       // Back from a reset: configure again before the laser restarts
       configure(4, 0, BINS - 1, 0);
       write_reg(REG_IRQ_ENABLE, stress_irq_enable);
-      enable();
+      stress_write(REG_CTRL, 32'h1, done_edge);
       stress_enable = 1;
     end
     stress_action(profile);
@@ -485,6 +486,7 @@ task automatic stress_run(stress_profile_t profile);
       stress_read(12'(REG_DROP_BASE + REG_DROP_LANE_STRIDE * lane + 4 * reason), data);
     end
   end
+  $fwrite(scene_fd, "settled %0d\n", edge_count);
   $display("kl_tb: %0d shots, %0d frames in the last segment, %0d resets, %0d aimed W1C",
            stress_planned, stress_tracker.frames, stress_resets, stress_collisions);
 
