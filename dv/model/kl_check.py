@@ -249,6 +249,8 @@ def check_overrun(chk, seg_index, closed, dropped, checked, last_read):
     bank_frames = []
     for frame in closed:
         key = ("frame", seg_index, frame.seq)
+        if frame.seq not in checked:
+            continue
         if frame.seq in dropped:
             busy = 0
             for earlier in bank_frames:
@@ -319,6 +321,10 @@ def check_hist(chk, seg_index, closed, dropped, checked, rows):
                     continue
                 edge, engine, bank, data = entries[order]
                 last_edges.append(edge)
+                if not required:
+                    # a tail frame cut by reset may have been dropped, so its reads may be
+                    # the next frame's
+                    continue
                 banks.add(bank)
                 if engine != lane & 1:
                     chk.case(key, frame.number, lane, f"hist word {word} ENGINE", lane & 1, engine)
