@@ -144,23 +144,23 @@ def count_bounds(counter, clears, read):
 
 
 def saturation_sets(counter, clears):
-    """First edges at which a counter may reach, and surely reaches, 4,095."""
+    """Edges at which a counter may reach, and surely reaches, 4,095, one of each per clear."""
     bounds = [-NEVER] + sorted(clears) + [NEVER]
-    possible = sure = None
+    possible = []
+    sure = []
     for k in range(len(bounds) - 1):
         clear, next_clear = bounds[k], bounds[k + 1]
         # the highest count uses this clear from clear + SLACK until the next one is sure
         firsts = np.sort(counter.first[counter.last > clear - SLACK])
         if len(firsts) >= STAT_MAX:
-            edge = firsts[STAT_MAX - 1]
-            edge = max(edge, clear + SLACK)
-            if edge < next_clear + SLACK and possible is None:
-                possible = edge
+            edge = max(firsts[STAT_MAX - 1], clear + SLACK)
+            if edge < next_clear + SLACK:
+                possible.append(edge)
         lasts = np.sort(counter.last[counter.sure & (counter.first > clear + SLACK)]) + SLACK
         if len(lasts) >= STAT_MAX:
             edge = max(lasts[STAT_MAX - 1], clear)
-            if edge < next_clear and sure is None:
-                sure = edge
+            if edge < next_clear:
+                sure.append(edge)
     return possible, sure
 
 
@@ -241,10 +241,8 @@ class SegmentRegs:
         for counter in counters.values():
             if len(counter) >= STAT_MAX:
                 possible, sure = saturation_sets(counter, stat_clears)
-                if possible is not None:
-                    possible_sat.append(Increment(possible, possible, True))
-                if sure is not None:
-                    sure_sat.append(Increment(sure, sure))
+                possible_sat += [Increment(edge, edge, True) for edge in possible]
+                sure_sat += [Increment(edge, edge) for edge in sure]
         for frame in closed:
             if frame.seq in dropped or frame.seq not in checked:
                 continue
