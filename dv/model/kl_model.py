@@ -339,6 +339,8 @@ class Scene:
     test: str = ""
     resets: list = field(default_factory=list)
     apb: list = field(default_factory=list)
+    reads: list = field(default_factory=list)
+    settled: list = field(default_factory=list)
     strobes: list = field(default_factory=list)
     events: list = field(default_factory=list)
     objects: list = field(default_factory=list)
@@ -369,6 +371,13 @@ def parse_scene(path):
                     edge = int(parts[1])
                     scene.apb.append((edge, int(parts[2], 16), int(parts[3], 16)))
                     last_edge = max(last_edge, edge)
+                elif kind == "read":
+                    edge = int(parts[1])
+                    scene.reads.append((edge, int(parts[2], 16), int(parts[3], 16),
+                                        int(parts[4])))
+                    last_edge = max(last_edge, edge)
+                elif kind == "settled":
+                    scene.settled.append(int(parts[1]))
                 elif kind == "strobe":
                     edge = int(parts[1])
                     scene.strobes.append((edge, int(parts[2])))
