@@ -21,10 +21,7 @@ COV_CHECK_FLAGS ?= $(CHECK_FLAGS)
 
 # Runs: the top-level list of the Makefile (min- runs use the minimal build) and every unit
 COV_TOP_RUNS  ?= $(or $(TOP_RUNS),$(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s))))
-# The echo finder's bench is left out: under Verilator 5.052 its hand-over valid, set in the same
-# time step as the previous call clears it, stays low, so the bench stalls after the first pixel.
-# The simulator runs it in make test.
-COV_UNITS     ?= $(filter-out echo,$(UNITS))
+COV_UNITS     ?= $(UNITS)
 COV_RUN_DIRS   = $(addprefix $(COV_DIR)/run/top-,$(COV_TOP_RUNS)) \
                  $(addprefix $(COV_DIR)/run/unit-,$(COV_UNITS))
 

@@ -61,11 +61,14 @@ module tb_kl_pass2;
   );
 
   group_case groups[$];
+  pixel_case offered[$];
   pixel_case pending[$];
   logic [C_W-1:0] buffers[2][BINS];
   logic [GAIN_W-1:0] gain_buffers[2][BINS];
   logic [1:0] owned;
+  logic take;
   int pixels_sent;
+  int pixels_done;
   int pixels_passed;
   int pixels_failed;
   int cands_checked;
@@ -88,8 +91,11 @@ module tb_kl_pass2;
     end
   end
 
+  assign take = pass_if.valid && pass_if.ready;
+
   // Working buffers, one cycle read latency, no data outside a read
   always @(posedge clk) begin
+    logic [1:0] owned_next;
     if (pass_if.rd_en) begin
       if (rst_n && !owned[pass_if.rd_buffer]) begin
         report_error($sformatf("read of buffer %0d that pass 2 does not hold", pass_if.rd_buffer));
@@ -100,13 +106,20 @@ module tb_kl_pass2;
       pass_if.rd_data <= 'x;
       pass_if.rd_gain <= 'x;
     end
+
+    // Pass 2 holds a buffer from the hand-over to its release
+    owned_next = owned;
+    if (rst_n && take) begin
+      owned_next[pass_if.buffer] = 1'b1;
+    end
     if (rst_n && pass_if.release_valid) begin
       if (!owned[pass_if.release_buffer]) begin
         report_error($sformatf(
                      "release of buffer %0d that pass 2 does not hold", pass_if.release_buffer));
       end
-      owned[pass_if.release_buffer] <= 1'b0;
+      owned_next[pass_if.release_buffer] = 1'b0;
     end
+    owned <= rst_n ? owned_next : '0;
   end
 
   function automatic void report_error(input string text);
@@ -241,6 +254,19 @@ module tb_kl_pass2;
   cand_case want;
 
   always @(posedge clk) begin
+    if (rst_n && take) begin
+      head = offered.pop_front();
+      head.take_cycle = cycle;
+      pending.push_back(head);
+      if (head.hold == 0 && last_take >= 0 && cycle - last_take > worst_interval) begin
+        worst_interval = cycle - last_take;
+      end
+      last_take = cycle;
+    end
+    if (proc_if.start) begin
+      last_take = -1;
+    end
+
     if (rst_n && cand_if.cand_valid && cand_if.done_valid) begin
       report_error("candidate and summary in one cycle");
     end
@@ -297,6 +323,7 @@ module tb_kl_pass2;
         end
         received = 0;
         pixel_ok = 1'b1;
+        pixels_done <= pixels_done + 1;
       end
     end
     foreach (pending[k]) begin
@@ -307,31 +334,11 @@ module tb_kl_pass2;
   end
 
   // Pass 1 side: one group of pixels per parameter set
-  task automatic offer(input pixel_case px, input bit last, inout int next_buffer);
-    int b = next_buffer;
-    repeat (px.hold) @(posedge clk);
-    while (owned[b]) @(posedge clk);
-    buffers[b] = px.counts;
-    gain_buffers[b] = px.gains;
-    owned[b] = 1'b1;
-    pass_if.valid <= 1'b1;
-    pass_if.pixel <= LANE_W'(px.pixel);
-    pass_if.buffer <= b[0];
-    pass_if.last <= last;
-    pass_if.floor_level <= FLOOR_W'(px.floor_level);
-    pass_if.noise <= SQRT_W'(px.noise);
-    pass_if.threshold <= Y_W'(px.threshold);
-    pass_if.info <= '{ambient: AMBIENT_W'(px.ambient), pileup: px.pileup[0]};
-    // Ready comes from registers, so it holds until the edge that takes the pixel
-    do @(negedge clk); while (!pass_if.ready);
-    @(posedge clk);
-    px.take_cycle = cycle;
-    pending.push_back(px);
-    pixels_sent++;
-    if (px.hold == 0 && last_take >= 0 && cycle - last_take > worst_interval) begin
-      worst_interval = cycle - last_take;
-    end
-    last_take = cycle;
+  //
+  // We drive just after an edge with at most one nonblocking write per signal and edge, and put
+  // the next pixel up at the edge that takes the current one. Verilator 5.052 applies two such
+  // writes of one time step in source order rather than the order they ran, and so lost valid.
+  task automatic withdraw();
     pass_if.valid <= 1'b0;
     pass_if.pixel <= 'x;
     pass_if.buffer <= 'x;
@@ -339,13 +346,36 @@ module tb_kl_pass2;
     pass_if.noise <= 'x;
     pass_if.threshold <= 'x;
     pass_if.info <= 'x;
-    next_buffer = 1 - b;
+  endtask
+
+  task automatic offer(input pixel_case px, input bit last, input bit buffer);
+    if (px.hold != 0 || owned[buffer]) begin
+      withdraw();
+      repeat (px.hold) @(posedge clk);
+      while (owned[buffer]) @(posedge clk);
+    end
+    buffers[buffer] = px.counts;
+    gain_buffers[buffer] = px.gains;
+    offered.push_back(px);
+    pass_if.valid <= 1'b1;
+    pass_if.pixel <= LANE_W'(px.pixel);
+    pass_if.buffer <= buffer;
+    pass_if.last <= last;
+    pass_if.floor_level <= FLOOR_W'(px.floor_level);
+    pass_if.noise <= SQRT_W'(px.noise);
+    pass_if.threshold <= Y_W'(px.threshold);
+    pass_if.info <= '{ambient: AMBIENT_W'(px.ambient), pileup: px.pileup[0]};
+
+    // Ready comes from registers, so it holds until the edge that takes the pixel
+    do @(negedge clk); while (!pass_if.ready);
+    @(posedge clk);
+    pixels_sent++;
   endtask
 
   initial begin
     string outdir;
     string path;
-    int next_buffer;
+    bit next_buffer;
     path = "cases.txt";
     if ($value$plusargs("outdir=%s", outdir)) begin
       path = {outdir, "/cases.txt"};
@@ -355,14 +385,15 @@ module tb_kl_pass2;
     $display("read %0d groups from %s", groups.size(), path);
 
     cycle = 0;
-    owned = '0;
+    pixels_sent = 0;
+    pixels_done = 0;
     errors = 0;
     pixel_ok = 1'b1;
     received = 0;
     worst_interval = 0;
     worst_done = 0;
     last_take = -1;
-    next_buffer = 0;
+    next_buffer = 1'b0;
     rst_n = 1'b0;
     proc_if.active = 1'b0;
     proc_if.start = 1'b0;
@@ -378,7 +409,7 @@ module tb_kl_pass2;
 
     foreach (groups[g]) begin
       // Parameters change only while pass 2 is idle, as between frames
-      while (pending.size() != 0) @(posedge clk);
+      while (pixels_done != pixels_sent) @(posedge clk);
       repeat (4) @(posedge clk);
       proc_if.param  <= groups[g].param;
       proc_if.active <= 1'b1;
@@ -386,11 +417,12 @@ module tb_kl_pass2;
       proc_if.frame  <= FRAME_W'(g);
       @(posedge clk);
       proc_if.start <= 1'b0;
-      last_take = -1;
       foreach (groups[g].pixels[p]) begin
         offer(groups[g].pixels[p], p % 8 == 7, next_buffer);
+        next_buffer = !next_buffer;
       end
-      while (pending.size() != 0) @(posedge clk);
+      withdraw();
+      while (pixels_done != pixels_sent) @(posedge clk);
       proc_if.active <= 1'b0;
     end
     repeat (20) @(posedge clk);
