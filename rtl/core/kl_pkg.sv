@@ -175,6 +175,18 @@ package kl_pkg;
     logic [RANGE_W-1:0]     range;
   } kl_echo_t;
 
+  // Echo fields of a candidate as the weather stage stores them
+  typedef struct packed {
+    logic [BIN_W-1:0]       bin;
+    logic                   range_clamp;
+    logic                   protect;
+    kl_class_e              cls;
+    logic [MEAS_W-1:0]      rise;
+    logic [MEAS_W-1:0]      width;
+    logic [INTENSITY_W-1:0] intensity;
+    logic [RANGE_W-1:0]     range;
+  } kl_cand_echo_t;
+
   // Classifier result of one pixel
   typedef struct packed {
     logic [LANE_W-1:0]     pixel;

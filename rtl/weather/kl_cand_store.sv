@@ -19,23 +19,23 @@ module kl_cand_store
     output kl_pixel_info_t  [            LANES-1:0]            pixel_info,
     input  logic                                               rd_en,
     input  logic            [LANE_W+CAND_IDX_W-1:0]            rd_addr,
-    output kl_echo_t                                           rd_echo
+    output kl_cand_echo_t                                      rd_echo
 );
   localparam int ENTRIES = LANES * CANDS;
   localparam int ENTRY_W = LANE_W + CAND_IDX_W;
   localparam int QUEUE_DEPTH = CANDS;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int ECHO_W = $bits(kl_echo_t);
+  localparam int ECHO_W = $bits(kl_cand_echo_t);
 
   typedef struct packed {
     logic [ENTRY_W-1:0] entry;
-    kl_echo_t           echo;
+    kl_cand_echo_t      echo;
   } store_write_t;
 
   logic [ENTRY_W-1:0] entry0;
   logic [ENTRY_W-1:0] entry1;
-  kl_echo_t echo0;
-  kl_echo_t echo1;
+  kl_cand_echo_t echo0;
+  kl_cand_echo_t echo1;
 
   assign entry0 = {cand0.cand_pixel, cand0.cand_rank};
   assign entry1 = {cand1.cand_pixel, cand1.cand_rank};
@@ -46,7 +46,6 @@ module kl_cand_store
         bin: cand0.cand.bin,
         range_clamp: cand0.cand.range_clamp,
         protect: cand0.cand.protect,
-        valid: 1'b1,
         cls: cand0.cand.cls,
         rise: cand0.cand.rise,
         width: cand0.cand.width,
@@ -57,7 +56,6 @@ module kl_cand_store
         bin: cand1.cand.bin,
         range_clamp: cand1.cand.range_clamp,
         protect: cand1.cand.protect,
-        valid: 1'b1,
         cls: cand1.cand.cls,
         rise: cand1.cand.rise,
         width: cand1.cand.width,
@@ -162,9 +160,9 @@ module kl_cand_store
   end
 
   // Echo field RAM
-  logic                   write_en;
-  logic     [ENTRY_W-1:0] write_entry;
-  kl_echo_t               write_echo;
+  logic                        write_en;
+  logic          [ENTRY_W-1:0] write_entry;
+  kl_cand_echo_t               write_echo;
 
   always_comb begin
     write_en    = cand0.cand_valid || queue_pop;

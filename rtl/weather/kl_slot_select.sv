@@ -15,7 +15,7 @@ module kl_slot_select
     input  logic                                   no_prev,
     output logic                                   rd_en,
     output logic           [LANE_W+CAND_IDX_W-1:0] rd_addr,
-    input  kl_echo_t                               rd_echo,
+    input  kl_cand_echo_t                          rd_echo,
     output logic                                   out_valid,
     input  logic                                   out_ready,
     output kl_pixel_rec_t                          out_rec,
@@ -58,20 +58,20 @@ module kl_slot_select
   end
 
   // Fetch stage
-  logic                                  fetch_valid;
-  logic     [LANE_W-1:0]                 fetch_pixel;
-  logic     [ SLOTS-1:0][CAND_IDX_W-1:0] fetch_rank;
-  logic     [ SLOTS-1:0]                 fetch_relabel;
-  logic     [  SLOT_W:0]                 fetch_count;
-  logic                                  fetch_overflow;
-  logic     [       3:0]                 fetch_suppressed;
-  logic     [  SLOT_W:0]                 fetch_issue;
-  logic                                  land_valid;
-  logic     [SLOT_W-1:0]                 land_slot;
-  kl_echo_t [ SLOTS-1:0]                 fetch_echo;
-  logic                                  fetch_full;
-  logic                                  fetch_move;
-  logic                                  launch;
+  logic                                       fetch_valid;
+  logic          [LANE_W-1:0]                 fetch_pixel;
+  logic          [ SLOTS-1:0][CAND_IDX_W-1:0] fetch_rank;
+  logic          [ SLOTS-1:0]                 fetch_relabel;
+  logic          [  SLOT_W:0]                 fetch_count;
+  logic                                       fetch_overflow;
+  logic          [       3:0]                 fetch_suppressed;
+  logic          [  SLOT_W:0]                 fetch_issue;
+  logic                                       land_valid;
+  logic          [SLOT_W-1:0]                 land_slot;
+  kl_cand_echo_t [ SLOTS-1:0]                 fetch_echo;
+  logic                                       fetch_full;
+  logic                                       fetch_move;
+  logic                                       launch;
 
   assign fetch_full = fetch_valid && (fetch_issue == fetch_count) && !land_valid;
   assign fetch_move = fetch_full && (!out_valid || out_ready);
@@ -159,11 +159,17 @@ module kl_slot_select
     for (int place = 0; place < SLOTS; place++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (slot_filled[slot] && (slot_place[slot] == SLOT_W'(place))) begin
-          sorted_echo[place]       = fetch_echo[slot];
-          sorted_echo[place].valid = 1'b1;
-          if (fetch_relabel[slot]) begin
-            sorted_echo[place].cls = CLASS_UNCERTAIN;
-          end
+          sorted_echo[place] = '{
+              bin: fetch_echo[slot].bin,
+              range_clamp: fetch_echo[slot].range_clamp,
+              protect: fetch_echo[slot].protect,
+              valid: 1'b1,
+              cls: fetch_relabel[slot] ? CLASS_UNCERTAIN : fetch_echo[slot].cls,
+              rise: fetch_echo[slot].rise,
+              width: fetch_echo[slot].width,
+              intensity: fetch_echo[slot].intensity,
+              range: fetch_echo[slot].range
+          };
         end
       end
     end

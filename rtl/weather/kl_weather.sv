@@ -30,7 +30,7 @@ module kl_weather
   logic           [   LANE_W:0]            pixels_done;
   logic                                    rd_en;
   logic           [ENTRY_W-1:0]            rd_addr;
-  kl_echo_t                                rd_echo;
+  kl_cand_echo_t                           rd_echo;
   logic                                    out_valid;
   kl_pixel_rec_t                           out_rec;
   logic                                    frame_taken;
