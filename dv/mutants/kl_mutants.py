@@ -19,7 +19,7 @@ UNIT_TESTS = {"ingest": "unit-ingest", "hist": "unit-hist", "weather": "unit-wea
               "regs": "unit-regs", "frame": "top-frames.1", "engine": "top-frames.1",
               "record": "top-frames.1"}
 
-# A name is control when it has a handshake word, or a control word and no data word
+# A name is control when it has a handshake word, or no data word and a control word or one bit
 HANDSHAKE = set("valid ready done start busy en enable take push pop pending active stall "
                 "advance ptr state ren wen we ce".split())
 DATA = set("data value sum level bin echo range mean floor product ratio log corr norm recip "
@@ -119,6 +119,7 @@ def candidates():
     for unit, path in ((unit, path) for unit in UNITS for path in sorted(ROOT.glob(f"rtl/{unit}/*.sv"))
                        if "generated" not in path.read_text()[:300].lower()):
         file, blocks, ifdef = path.relative_to(ROOT).as_posix(), [], 0
+        flags = set(re.findall(r"^\s*logic\s+(\w+)\s*;", path.read_text(), re.M))
         for number, line in enumerate(path.read_text().splitlines(), start=1):
             code = re.sub(r"/\*.*?\*/", "", line.split("//")[0])
             ifdef += code.strip().startswith(("`ifdef", "`ifndef"))
@@ -134,8 +135,8 @@ def candidates():
             names = ([target[4]] if target and target[4] not in ("if", "return")
                      else re.findall(r"[A-Za-z_][\w.]*", code))
             words = {part for name in names if not name.isupper() for part in name.split("_")}
-            kind = ("control" if words & HANDSHAKE or (words & CONTROL and not words & DATA)
-                    else "data")
+            kind = ("control" if words & HANDSHAKE or not words & DATA and (
+                words & CONTROL or flags & set(names)) else "data")
             operators = [name for name, operator in OPERATORS.items() if operator(code)]
             if operators and not ("reset" in blocks and kind == "data"):
                 test = FILE_TESTS.get(file) or UNIT_TESTS.get(unit) or (
