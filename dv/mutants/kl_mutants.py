@@ -98,7 +98,8 @@ OPERATORS = {
     "and_or": swap(r"&&|\|\||(?<![&|~])[&|](?![&|=])"),
     "invert": lambda code: edits(
         code, r"^(\s*(?:end\s+)?(?:else\s+)?if\s*\()(.*)(\)\s*(?:begin)?\s*)$",
-        lambda m: f"{m[1]}!({span(code, m, 2)}){m[3]}", lambda m: balanced(m[2])),
+        lambda m: f"{m[1]}!({span(code, m, 2)}){m[3]}",
+        lambda m: m[2].count("(") == m[2].count(")")),
     "drop_not": lambda code: edits(code, r"[!~](?![=^&|])", lambda m: ""),
     "constant": lambda code: edits(code, LITERAL, lambda m: plus_one(m.group()),
                                    lambda m: not re.search(r"(\*\*|<<|>>)\s*$", code[:m.start()])),
@@ -110,13 +111,11 @@ OPERATORS = {
         lambda m: span(code, m, 2) != span(code, m, 5)),
 }
 
-def balanced(text):
-    return text.count("(") == text.count(")")
-
 def candidates():
     """Assignments, conditions and port expressions, with reset values of control state only."""
     pool = []
-    for unit, path in ((unit, path) for unit in UNITS for path in sorted(ROOT.glob(f"rtl/{unit}/*.sv"))
+    files = [(unit, path) for unit in UNITS for path in sorted(ROOT.glob(f"rtl/{unit}/*.sv"))]
+    for unit, path in ((unit, path) for unit, path in files
                        if "generated" not in path.read_text()[:300].lower()):
         file, blocks, ifdef = path.relative_to(ROOT).as_posix(), [], 0
         flags = set(re.findall(r"^\s*logic\s+(\w+)\s*;", path.read_text(), re.M))
@@ -134,7 +133,8 @@ def candidates():
             target = re.match(r"\s*(assign\s+)?(end\s+)?(else\s+)?([\w.]+)[^=]*?<?=(?!=)", code)
             names = ([target[4]] if target and target[4] not in ("if", "return")
                      else re.findall(r"[A-Za-z_][\w.]*", code))
-            words = {part for name in names if not name.isupper() for part in name.split("_")}
+            words = {part for name in names if not name.isupper()
+                     for part in re.split(r"[._]", name)}
             kind = ("control" if words & HANDSHAKE or not words & DATA and (
                 words & CONTROL or flags & set(names)) else "data")
             operators = [name for name, operator in OPERATORS.items() if operator(code)]
