@@ -57,8 +57,8 @@ TOP_TESTS := smoke frames burst skip zero_loss ids parity_all hot window_limits 
              stress_frames stress_overrun stress_regs
 MIN_TESTS := smoke frames fog_target rain_first
 WEATHER_SEEDS := 1 2
-KNOWN_FAIL := stress_regs.3
-# Runs beside the seed list that keep a known failure in view
+KNOWN_FAIL :=
+# A run beside the seed list with a reset that holds rst_n low for one edge only
 EXTRA_RUNS := stress_regs.3
 MIN_PARAMS := -G PILEUP_EN=0 -G WEATHER_EN=0 -G SNAPSHOT_EN=0
 CHECK_FLAGS := --rms-limit 0.1 --latency-limit 34000

@@ -27,15 +27,21 @@ module kl_ingest_chk
   localparam logic [CNT_W-1:0] ONE_DROP = 1;
   localparam logic [SPAN_W-1:0] ONE_SHOT = 1;
 
+  logic                        out_of_reset_q;
   logic                        past_valid_q;
   logic [LANES-1:0][OCC_W-1:0] occupancy_q;
 
   // Cycles with a defined past
+  // A disable condition is read as it is, not sampled, so a flag that rose at the first edge out of
+  // a one-edge reset would already enable checks whose $past still holds the value from before the
+  // reset. The flag therefore rises one edge later.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      past_valid_q <= 1'b0;
+      out_of_reset_q <= 1'b0;
+      past_valid_q   <= 1'b0;
     end else begin
-      past_valid_q <= 1'b1;
+      out_of_reset_q <= 1'b1;
+      past_valid_q   <= out_of_reset_q;
     end
   end
 
