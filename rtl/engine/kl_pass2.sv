@@ -48,6 +48,9 @@ module kl_pass2
     logic [BIN_W-1:0] bin;
   } divide_tag_t;
 
+  // Frame parameters
+  kl_param_t param_q;
+
   // Start-up flush
   logic [FLUSH_W-1:0] flush_count;
   logic flushed;
@@ -112,6 +115,18 @@ module kl_pass2
   logic range_clamp;
   send_tag_t range_tag;
   kl_cand_t out_cand;
+
+  // Frame parameters
+  // The filter, detector and range stage use them deep in their arithmetic, so they are taken
+  // from a register of our own. They change only when a frame starts to drain, which is long
+  // before its first bin gets here.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      param_q <= PARAM_RESET;
+    end else begin
+      param_q <= proc.param;
+    end
+  end
 
   // Start-up flush: the detector's delay lines are not reset, so no pixel is taken before zeros
   // have filled them
@@ -226,8 +241,8 @@ module kl_pass2
   ) u_filter (
       .clk      (clk),
       .rst_n    (rst_n),
-      .taps     (proc.param.taps),
-      .shift    (proc.param.filter_shift),
+      .taps     (param_q.taps),
+      .shift    (param_q.filter_shift),
       .in_valid (count_valid),
       .in_tag   (bin_tag_t'{slot: count_tag, gain: gain}),
       .in_count (count),
@@ -240,14 +255,14 @@ module kl_pass2
   kl_echo_detect u_detect (
       .clk              (clk),
       .rst_n            (rst_n),
-      .base_half        (proc.param.base_half),
-      .hard_width       (proc.param.hard_width),
-      .soft_width       (proc.param.soft_width),
-      .hard_ratio       (proc.param.hard_ratio),
-      .soft_ratio       (proc.param.soft_ratio),
-      .near_bin         (proc.param.near_bin),
-      .prom_k           (proc.param.prom_k),
-      .keep_k           (proc.param.keep_k),
+      .base_half        (param_q.base_half),
+      .hard_width       (param_q.hard_width),
+      .soft_width       (param_q.soft_width),
+      .hard_ratio       (param_q.hard_ratio),
+      .soft_ratio       (param_q.soft_ratio),
+      .near_bin         (param_q.near_bin),
+      .prom_k           (param_q.prom_k),
+      .keep_k           (param_q.keep_k),
       .threshold        (ctx_threshold),
       .floor_level      (ctx_floor),
       .noise            (ctx_noise),
@@ -344,8 +359,8 @@ module kl_pass2
   ) u_range (
       .clk         (clk),
       .rst_n       (rst_n),
-      .range_offset(proc.param.range_offset),
-      .range_scale (proc.param.range_scale),
+      .range_offset(param_q.range_offset),
+      .range_scale (param_q.range_scale),
       .in_valid    (quotient_valid),
       .in_bin      (quotient_tag.bin),
       .in_quotient (quotient),
