@@ -1,8 +1,23 @@
-# Synthesis of kl_top at the ASAP7 slow corner: gatesyn tools/synth.tcl OUT_DIR [FILE_LIST] [THREADS]
+# Synthesis at the ASAP7 slow corner:
+#   gatesyn tools/synth.tcl OUT_DIR [FILE_LIST] [THREADS] [TOP] [NAME=VALUE ..] [equiv]
+# A top other than kl_top is a layout unit. NAME=VALUE overrides a parameter of the top, and equiv
+# also writes the stages and the reference that the equivalence check reads.
 
 set out_dir   [lindex $argv 0]
 set file_list [expr {[llength $argv] > 1 ? [lindex $argv 1] : "rtl/kl_default.f"}]
 set threads   [expr {[llength $argv] > 2 ? [lindex $argv 2] : 2}]
+set top       [expr {[llength $argv] > 3 ? [lindex $argv 3] : "kl_top"}]
+set overrides {}
+set equiv     0
+foreach word [lrange $argv 4 end] {
+  if {$word eq "equiv"} {
+    set equiv 1
+  } elseif {[string match *=* $word]} {
+    lappend overrides $word
+  } else {
+    error "synth.tcl: unknown word $word"
+  }
+}
 set platform  $env(FLOW_HOME)/platforms/asap7
 set macros    {fakeregfile_128x64 fakeram7_2048x39}
 set units     {u_ingest u_hist u_frame_seq u_engine0.u_pass1 u_engine0.u_pass2 u_engine0
@@ -48,10 +63,19 @@ set_thread_count $threads
 
 # Registers hold the value of the source, never its complement, for the equivalence check
 set_design_rules -same_polarity
-read_rtl -top kl_top
+read_rtl -top $top
+foreach override $overrides {
+  read_rtl -parameter $override
+}
 read_file_list $file_list
 read_sdc syn/kl_top.sdc
-synthesize
+if {$equiv} {
+  file delete -force $out_dir/stages
+  synthesize -stages $out_dir/stages
+  write_reference -findings $out_dir/ref_findings.txt $out_dir/ref.v
+} else {
+  synthesize
+}
 
 # Whole design
 report_results > $out_dir/results.txt
@@ -61,38 +85,40 @@ report_memories > $out_dir/memories.txt
 report_check_types > $out_dir/design_rules.txt
 report_checks -path_count 10 > $out_dir/paths.txt
 
-# Worst endpoint of each unit; an engine's own line leaves out its two passes
-set summary [open $out_dir/units.txt w]
-puts $summary [format "%-20s %9s %9s %10s  %s" unit endpoints failing slack endpoint]
-file delete $out_dir/unit_paths.txt
-foreach unit $units {
-  set cells [get_cells $unit.*]
-  foreach pass {u_pass1 u_pass2} {
-    if {[string match u_engine? $unit]} {
-      set cells [delete_from_list $cells [get_cells $unit.$pass.*]]
-    }
-  }
-  set worst 1e30
-  set worst_pin ""
-  set count 0
-  set failing 0
-  foreach pin [get_pins -of_objects $cells -filter "direction == input"] {
-    set slack [get_property $pin slack_max]
-    if {$slack < 1e29} {
-      incr count
-      if {$slack < 0} {
-        incr failing
-      }
-      if {$slack < $worst} {
-        set worst $slack
-        set worst_pin [get_full_name $pin]
+# Worst endpoint of each unit of kl_top; an engine's own line leaves out its two passes
+if {$top eq "kl_top"} {
+  set summary [open $out_dir/units.txt w]
+  puts $summary [format "%-20s %9s %9s %10s  %s" unit endpoints failing slack endpoint]
+  file delete $out_dir/unit_paths.txt
+  foreach unit $units {
+    set cells [get_cells $unit.*]
+    foreach pass {u_pass1 u_pass2} {
+      if {[string match u_engine? $unit]} {
+        set cells [delete_from_list $cells [get_cells $unit.$pass.*]]
       }
     }
+    set worst 1e30
+    set worst_pin ""
+    set count 0
+    set failing 0
+    foreach pin [get_pins -of_objects $cells -filter "direction == input"] {
+      set slack [get_property $pin slack_max]
+      if {$slack < 1e29} {
+        incr count
+        if {$slack < 0} {
+          incr failing
+        }
+        if {$slack < $worst} {
+          set worst $slack
+          set worst_pin [get_full_name $pin]
+        }
+      }
+    }
+    puts $summary [format "%-20s %9d %9d %10.1f  %s" $unit $count $failing $worst $worst_pin]
+    if {$count > 0} {
+      report_checks -to [get_pins $worst_pin] >> $out_dir/unit_paths.txt
+    }
   }
-  puts $summary [format "%-20s %9d %9d %10.1f  %s" $unit $count $failing $worst $worst_pin]
-  if {$count > 0} {
-    report_checks -to [get_pins $worst_pin] >> $out_dir/unit_paths.txt
-  }
+  close $summary
 }
-close $summary
-write_netlist $out_dir/kl_top.v
+write_netlist $out_dir/$top.v
