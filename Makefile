@@ -5,8 +5,13 @@ PYTHON  ?= python3
 SEEDS   ?= 1 2
 JOBS    ?= $(shell nproc)
 
+# Layout units (make pnr, make equiv): each a flat-port wrapper kl_<unit>_flat in syn/. A unit over
+# 40,000 cells is laid out in parts or at a reduced size, set by parameter overrides.
+PNR_UNITS := regs record frame_seq ingest weather hist pass1 pass2
+
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include dv/cov/coverage.mk
 
 RTL_F       := rtl/kl.f

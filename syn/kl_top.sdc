@@ -1,4 +1,4 @@
-# Timing constraints of kl_top (times in ps, the unit of the ASAP7 cell libraries)
+# Timing constraints of kl_top and of each layout unit (times in ps, the unit of the ASAP7 cell libraries)
 
 set clk_period 3000
 
@@ -18,3 +18,11 @@ set_input_delay -clock clk -min $input_min $inputs
 # Outputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
+
+# Reset before placement
+# rst_n is synchronous, so its paths end at data pins and have no recovery or removal check. Until
+# placement it is one unbuffered net to every register, and its delay there says nothing about the
+# layout, so we cut its paths for synthesis, floorplan and placement. The layout flow takes this
+# false path back before clock tree synthesis (reset_timing.tcl), once placement has buffered the
+# net, and from then on rst_n is timed like any other input, with the budgets above, at both corners.
+set_false_path -from [get_ports rst_n]

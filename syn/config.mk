@@ -1,0 +1,30 @@
+# Layout of one unit on ASAP7. The make target sets DESIGN_NAME and SYNTH_NETLIST_FILES, so this
+# file serves every unit.
+
+LAYOUT_DIR := $(dir $(DESIGN_CONFIG))
+
+export PLATFORM    = asap7
+export SDC_FILE    = $(LAYOUT_DIR)kl_top.sdc
+
+# Slow corner for the flow, both corners for sign-off
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Register-file and SRAM macros
+MACROS = fakeregfile_128x64 fakeram7_2048x39
+export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement
+export CORE_UTILIZATION       = 40
+export CORE_ASPECT_RATIO      = 1
+export CORE_MARGIN            = 2
+export PLACE_DENSITY_LB_ADDON = 0.2
+
+# The reset is timed from clock tree synthesis on, once placement has buffered it
+export PRE_CTS_TCL = $(LAYOUT_DIR)reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
