@@ -12,10 +12,14 @@ DRC_LINE = re.compile(r"violation type: |\s+\S")
 
 def read_run(pnr_dir, unit):
     top = f"kl_{unit}_flat"
-    flow = pnr_dir / unit / "flow"
-    reports = flow / "reports" / "asap7" / top / "base"
-    if not (flow / "results" / "asap7" / top / "base" / "6_final.v").is_file():
-        raise ValueError("the run did not finish")
+    reports = pnr_dir / unit / "flow" / "reports" / "asap7" / top / "base"
+    drc = 0
+    for line in (reports / "5_route_drc.rpt").read_text().splitlines():
+        if not DRC_LINE.match(line):
+            raise ValueError(f"unparsed line in 5_route_drc.rpt: {line!r}")
+        drc += line.startswith("violation type: ")
+    if not (reports / "6_signoff.rpt").is_file():
+        raise ValueError(f"the run did not finish, {drc} DRC violations after routing")
     figures = {}
     for line in (reports / "6_signoff.rpt").read_text().splitlines():
         match = re.fullmatch(r"(\w+(?: WC| BC)?) (-?\d+(?:\.\d+)?)", line)
@@ -25,11 +29,6 @@ def read_run(pnr_dir, unit):
     missing = [key for key in KEYS if key not in figures]
     if missing:
         raise ValueError(f"6_signoff.rpt lacks {', '.join(missing)}")
-    drc = 0
-    for line in (reports / "5_route_drc.rpt").read_text().splitlines():
-        if not DRC_LINE.match(line):
-            raise ValueError(f"unparsed line in 5_route_drc.rpt: {line!r}")
-        drc += line.startswith("violation type: ")
     figures["drc"] = drc
     return figures
 
