@@ -20,7 +20,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Floorplan and placement
-export CORE_UTILIZATION       = 40
+export CORE_UTILIZATION       = 25
 export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.2
