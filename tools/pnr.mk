@@ -34,7 +34,8 @@ pnr: pnr-check
 	test $$status -eq 0 && test $$summary -eq 0
 
 # Synthesis with stages and reference, then the flow from the netlist on; the -o options keep
-# the flow from synthesizing again
+# the flow from synthesizing again. The flow's own make runs serially and stops at its first
+# error, whatever -j and -k the caller gave, because its steps are not safe to run in parallel.
 pnr-%: pnr-check
 	@rm -rf $(call pnr_work,$*)
 	@mkdir -p $(call pnr_work,$*)/synth $(call pnr_results,$*)
@@ -43,7 +44,7 @@ pnr-%: pnr-check
 	  || { tail -20 $(call pnr_work,$*)/synth/synth.log; exit 1; }
 	cp $(call pnr_work,$*)/synth/$(call pnr_top,$*).v $(call pnr_results,$*)/1_2_yosys.v
 	cp syn/kl_top.sdc $(call pnr_results,$*)/1_2_yosys.sdc
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	$(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(call pnr_work,$*)/flow DESIGN_NAME=$(call pnr_top,$*) \
 	  SYNTH_NETLIST_FILES=$(call pnr_work,$*)/synth/$(call pnr_top,$*).v \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
