@@ -8,6 +8,8 @@ JOBS    ?= $(shell nproc)
 # Layout units (make pnr, make equiv): each a flat-port wrapper kl_<unit>_flat in syn/. A unit over
 # 40,000 cells is laid out in parts or at a reduced size, set by parameter overrides.
 PNR_UNITS := regs record frame_seq ingest weather hist pass1 pass2
+PNR_SIZE_pass1 := engine pass 1
+PNR_SIZE_pass2 := engine pass 2
 
 include tools/tools.mk
 include tools/synth.mk
