@@ -37,15 +37,17 @@ elab-%:
 UNITS          := hist coates echo weather ingest regs
 UNIT_TOP_echo  := tb_kl_pass2
 UNIT_GEN_echo  := gen_cases.py
+UNIT_DUT_echo  := kl_pass2
 unit_top        = $(or $(UNIT_TOP_$(1)),tb_kl_$(1))
 unit_gen        = $(or $(UNIT_GEN_$(1)),gen.py)
+unit_dut        = $(or $(UNIT_DUT_$(1)),kl_$(1))
 unit: $(addprefix unit-,$(UNITS))
 
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
 	@if [ -f dv/unit/$*/$(call unit_gen,$*) ]; then \
 	  $(PYTHON) dv/unit/$*/$(call unit_gen,$*) $(BUILD)/unit/$*; fi
-	$(call sim_run,dv/unit/$*/files.f,$(call unit_top,$*),1,+outdir=$(BUILD)/unit/$*,$(BUILD)/unit/$*/sim.log) \
+	$(call sim_run,dv/unit/$*/files.f,$(call unit_top,$*),1,+outdir=$(BUILD)/unit/$*,$(BUILD)/unit/$*/sim.log,$(call unit_dut,$*)) \
 	  || { tail -40 $(BUILD)/unit/$*/sim.log; exit 1; }
 	@grep -E "passed|PASS" $(BUILD)/unit/$*/sim.log | tail -2
 
@@ -72,7 +74,7 @@ define top_run
 	rm -f $$dir/status; \
 	if $(call sim_run,$(TB_F),kl_tb,$$seed,$(2) +test=$$test +seed=$$seed \
 	     +scene=$$dir/scene.txt +records=$$dir/records.txt +hist=$$dir/hist.txt \
-	     +snap=$$dir/snap.txt,$$dir/sim.log) \
+	     +snap=$$dir/snap.txt,$$dir/sim.log,kl_top) \
 	   && $(PYTHON) dv/model/kl_check.py --scene $$dir/scene.txt --records $$dir/records.txt \
 	     --hist $$dir/hist.txt --snap $$dir/snap.txt $(CHECK_FLAGS) \
 	     --report $$dir/check.txt > $$dir/check.log 2>&1; then \
