@@ -3,8 +3,13 @@
 
 SIM        ?= poppy sim
 SIM_FLAGS  ?= --timescale 1ns/1ps
-# $(call sim_run,FILELIST,TOP,SEED,EXTRA,LOG)
-sim_run     = $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4) > $(5) 2>&1
+# Flops and memories of the design under test start from values drawn from the run's seed, so a
+# test fails where the logic relies on an initial value. The rest of the bench stays four-state.
+sim_start   = --two-state=random:$(1) $(addprefix --two-state-module ,$(2))
+# $(call sim_run,FILELIST,TOP,SEED,EXTRA,LOG,DUT_MODULES)
+sim_run     = $(if $(strip $(6)),,$(error sim_run: no design module for the random start state)) \
+              $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(call sim_start,$(3),$(6)) $(4) \
+              > $(5) 2>&1
 
 ELAB       ?= gatesyn lint
 MACRO_MODELS := rtl/mem/sim/fakeregfile_128x64.sv rtl/mem/sim/fakeram7_2048x39.sv
