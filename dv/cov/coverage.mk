@@ -12,8 +12,9 @@ COV_TARGET    ?= 90
 VERILATOR     ?= verilator
 VERILATOR_COV ?= verilator_coverage
 
-# One model per build, compiled at -O2 or lower for the host's generic architecture
-COV_VFLAGS ?= --binary --timing --timescale 1ns/1ps --coverage-line --assert \
+# One model per build, compiled at -O2 or lower for the host's generic architecture. Every
+# variable without an initializer, memories included, starts from the run's seed.
+COV_VFLAGS ?= --binary --timing --timescale 1ns/1ps --coverage-line --assert --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style --build-jobs $(COV_JOBS) \
               -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 COV_MIN_PARAMS ?= $(or $(subst -G ,-G,$(MIN_PARAMS)),-GPILEUP_EN=0 -GWEATHER_EN=0 -GSNAPSHOT_EN=0)
@@ -68,7 +69,7 @@ $(COV_DIR)/model/unit-%/sim: $(COV_SOURCES) $(COV_MK) $(wildcard dv/unit/*/*)
 # $(1) run directory, $(2) model, $(3) test, $(4) seed
 define cov_top_run
 	@rm -rf $(1); mkdir -p $(1)
-	@$(COV_DIR)/model/$(2)/sim +verilator+seed+$(4) +verilator+coverage+file+$(1)/coverage.dat \
+	@$(COV_DIR)/model/$(2)/sim +verilator+seed+$(4) +verilator+rand+reset+2 +verilator+coverage+file+$(1)/coverage.dat \
 	  +test=$(3) +seed=$(4) +scene=$(1)/scene.txt +records=$(1)/records.txt +hist=$(1)/hist.txt \
 	  +snap=$(1)/snap.txt > $(1)/sim.log 2>&1; echo $$? > $(1)/sim.rc
 	@dir=$(1); name=$${dir##*/top-}; \
@@ -96,7 +97,7 @@ $(COV_DIR)/run/unit-%/status: $(COV_DIR)/model/unit-%/sim cov-force
 	@rm -rf $(@D); mkdir -p $(@D)
 	@if [ -f dv/unit/$*/$(call unit_gen,$*) ]; then \
 	  $(PYTHON) dv/unit/$*/$(call unit_gen,$*) $(@D) > $(@D)/gen.log 2>&1; fi
-	@$(COV_DIR)/model/unit-$*/sim +verilator+seed+1 +verilator+coverage+file+$(@D)/coverage.dat \
+	@$(COV_DIR)/model/unit-$*/sim +verilator+seed+1 +verilator+rand+reset+2 +verilator+coverage+file+$(@D)/coverage.dat \
 	  +outdir=$(@D) > $(@D)/sim.log 2>&1; echo $$? > $(@D)/sim.rc
 	@if [ "$$(cat $(@D)/sim.rc)" = 0 ] \
 	    && grep -q -E "PASS| [1-9][0-9]* passed, 0 failed" $(@D)/sim.log \
