@@ -7,6 +7,7 @@ JOBS    ?= $(shell nproc)
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/gl.mk
 include dv/cov/coverage.mk
 
 RTL_F       := rtl/kl.f
