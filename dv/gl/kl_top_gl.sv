@@ -2,7 +2,8 @@
 // build. The netlist's cells have no delays, so its clock is delayed here to keep its outputs and
 // registers from changing at the edge where the testbench samples them. The engines' bank ports are
 // rebuilt from the netlist's registers for the histogram monitor, and the macros start from random
-// words drawn from the seed.
+// words drawn from the seed. The bound checkers of rtl/chk are left out, because the modules they
+// bind to are flattened away in the netlist.
 module kl_top
   import kl_pkg::*;
 #(
