@@ -23,24 +23,17 @@ module kl_ram_1r1w #(
         mem[wr_addr] <= wr_data;
       end
       if (rd_en) begin
-        rd_data_q <= mem[rd_addr];
-      end
-    end
-
 `ifdef SYNTHESIS
-    assign rd_data = rd_data_q;
+        rd_data_q <= mem[rd_addr];
 `else
-    // Give X on a same-word read and write, as the macros do, so that a missing forward shows
-    logic collide_q;
-
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        collide_q <= wr_en && (wr_addr == rd_addr);
+        // Give X on a same-word read and write, as the macros do, so that a missing forward
+        // shows. The X is taken at the read itself, so a random start cannot fake a collision.
+        rd_data_q <= (wr_en && (wr_addr == rd_addr)) ? 'x : mem[rd_addr];
+`endif
       end
     end
 
-    assign rd_data = collide_q ? 'x : rd_data_q;
-`endif
+    assign rd_data = rd_data_q;
 
   end else begin : g_macro
     localparam int TILE_DEPTH = 128;
