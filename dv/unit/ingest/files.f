@@ -6,4 +6,6 @@ rtl/core/kl_stat_if.sv
 -f rtl/ingest/ingest.f
 rtl/chk/kl_ingest_chk.sv
 rtl/chk/kl_ingest_bind.sv
+rtl/chk/kl_ingest_cov.sv
+rtl/chk/kl_ingest_cov_bind.sv
 dv/unit/ingest/tb_kl_ingest.sv

@@ -10,4 +10,6 @@ rtl/core/kl_ctrl_if.sv
 -f rtl/regs/regs.f
 rtl/chk/kl_wxregs_chk.sv
 rtl/chk/kl_wxregs_bind.sv
+rtl/chk/kl_weather_cov.sv
+rtl/chk/kl_weather_cov_bind.sv
 dv/unit/weather/tb_kl_weather.sv

@@ -1,0 +1,63 @@
+// Cover points at the ports, bound into kl_top
+module kl_top_cov
+  import kl_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             psel,
+    input logic             penable,
+    input logic             pwrite,
+    input logic [     11:0] paddr,
+    input logic             pready,
+    input logic             pslverr,
+    input logic [LANES-1:0] tdc_valid,
+    input logic             rec_tvalid,
+    input logic             frame_open,
+    input logic             open,
+    input logic             processing
+);
+
+  logic [11:0] word_addr;
+  logic        param_write;
+  logic        traffic;
+  logic        rst_n_q;
+  logic        traffic_q;
+  logic        pending_q;
+
+  assign word_addr = {paddr[11:2], 2'b00};
+  assign param_write = psel && penable && pwrite && pready && !pslverr
+      && (word_addr >= REG_FRAME_CFG) && (word_addr <= REG_DETECT_CFG);
+  assign traffic = frame_open || processing || rec_tvalid || (|tdc_valid);
+
+  // Last edge's reset and traffic. These sample every edge and stay unreset, because they must
+  // see across the reset.
+  always_ff @(posedge clk) begin
+    rst_n_q   <= rst_n;
+    traffic_q <= traffic;
+  end
+
+  // A parameter written while a frame accumulates, waiting for the next open
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (open) begin
+      pending_q <= 1'b0;
+    end else if (param_write && frame_open) begin
+      pending_q <= 1'b1;
+    end
+  end
+
+  c_param_next_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) open && pending_q);
+
+  // Reset
+  c_reset_mid_traffic :
+  cover property (@(posedge clk) rst_n_q && !rst_n && traffic_q);
+
+  c_apb_first_setup :
+  cover property (@(posedge clk) !rst_n_q && rst_n && psel && !penable);
+
+  c_apb_first_access :
+  cover property (@(posedge clk) !rst_n_q && rst_n && psel && penable);
+
+endmodule
