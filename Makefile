@@ -53,7 +53,8 @@ unit-%:
 # KNOWN_FAIL is reported but does not fail the target; the README lists each with its reason.
 TOP_TESTS := smoke frames burst skip zero_loss ids parity_all hot window_limits sun_pileup \
              range_limits ranging worst_time fog_target fog_merge rain_first night_rain \
-             overrun_apb overrun_release one_shot token_five enable_clear snap_stall reset_mid regs
+             overrun_apb overrun_release one_shot token_five enable_clear snap_stall reset_mid regs \
+             reset_apb
 MIN_TESTS := smoke frames fog_target rain_first
 WEATHER_SEEDS := 1 2
 KNOWN_FAIL :=

@@ -497,6 +497,7 @@ module kl_tb #(
   `include "kl_tests_weather.svh"
   `include "kl_tests_control.svh"
   `include "kl_tests_corner.svh"
+  `include "kl_tests_cover.svh"
 
   initial begin
     bit    handled;
@@ -559,6 +560,7 @@ module kl_tb #(
         run_weather_test(test_name, handled);
         if (!handled) run_control_test(test_name, handled);
         if (!handled) run_corner_test(test_name, handled);
+        if (!handled) run_cover_test(test_name, handled);
         if (!handled) $fatal(1, "unknown test %s", test_name);
       end
     endcase
