@@ -1,4 +1,4 @@
-# Line and branch coverage of the RTL with Verilator over the unit and top-level tests
+# Line, branch and cover point coverage of the RTL with Verilator over the unit and top-level tests
 
 COV_MK := $(lastword $(MAKEFILE_LIST))
 
@@ -9,11 +9,12 @@ COV_MAIN_MK   := $(firstword $(MAKEFILE_LIST))
 COV_DIR       ?= $(or $(BUILD),build)/cov
 COV_JOBS      ?= $(or $(JOBS),$(shell nproc))
 COV_TARGET    ?= 90
+COV_PLAN      ?= doc/verification.rst
 VERILATOR     ?= verilator
 VERILATOR_COV ?= verilator_coverage
 
 # One model per build, compiled at -O2 or lower for the host's generic architecture
-COV_VFLAGS ?= --binary --timing --timescale 1ns/1ps --coverage-line --assert \
+COV_VFLAGS ?= --binary --timing --timescale 1ns/1ps --coverage-line --coverage-user --assert \
               -Wno-fatal -Wno-lint -Wno-style --build-jobs $(COV_JOBS) \
               -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 COV_MIN_PARAMS ?= $(or $(subst -G ,-G,$(MIN_PARAMS)),-GPILEUP_EN=0 -GWEATHER_EN=0 -GSNAPSHOT_EN=0)
@@ -43,7 +44,8 @@ coverage:
 	  $(addsuffix /status,$(COV_RUN_DIRS))
 	$(PYTHON) dv/cov/kl_cov.py --out $(COV_DIR) --target $(COV_TARGET) \
 	  --exclusions dv/cov/exclusions.txt --filelist $(or $(RTL_F),rtl/kl.f) \
-	  --verilator-coverage $(VERILATOR_COV) --start-file $(COV_DIR)/start $(COV_RUN_DIRS)
+	  --verilator-coverage $(VERILATOR_COV) --start-file $(COV_DIR)/start --plan $(COV_PLAN) \
+	  $(COV_RUN_DIRS)
 
 cov-clean:
 	rm -rf $(COV_DIR)

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""Merge the runs' Verilator coverage and score the RTL's lines and branches against the target."""
+"""Merge the runs' Verilator coverage, score the RTL's lines and branches against the target and
+check the test plan's cover points."""
 
 import argparse
+import re
 import shutil
 import subprocess
 import sys
@@ -11,6 +13,9 @@ from pathlib import Path
 
 HEADER = "# SystemC::Coverage-3\n"
 EXCLUDED_DIRS = ("rtl/chk/", "rtl/mem/sim/")
+CHECKER_DIR = "rtl/chk/"
+POINT_NAME = re.compile(r"``(c_[a-z0-9_]+)``")
+UNREACHABLE_TITLE = "Unreachable cover points"
 USABLE = ("PASS", "KNOWN")
 SHOWN_GAPS = 15
 
@@ -24,6 +29,7 @@ def parse_args():
     parser.add_argument("--filelist", type=Path, required=True)
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--start-file", type=Path)
+    parser.add_argument("--plan", type=Path, required=True, help="test plan naming the cover points")
     return parser.parse_args()
 
 
@@ -144,6 +150,47 @@ def gaps(lines, uncovered):
     return [(first, last, count) for first, last, _, count in ranges]
 
 
+# Cover points: every ``c_name`` in the plan, and those its unreachable section waives
+def read_plan(path):
+    lines = path.read_text(encoding="utf-8").splitlines()
+    named = []
+    for text in lines:
+        for name in POINT_NAME.findall(text):
+            if name not in named:
+                named.append(name)
+    waived, errors = {}, []
+    inside = False
+    for index, text in enumerate(lines):
+        underline = index + 1 < len(lines) and re.fullmatch(r"([=~^-])\1{3,}", lines[index + 1])
+        if underline:
+            inside = text.strip() == UNREACHABLE_TITLE
+            continue
+        row = re.match(r"\s*\*\s+-\s+``(c_[a-z0-9_]+)``\s*$", text) if inside else None
+        if not row:
+            continue
+        reason = re.match(r"\s+-\s+(\S.*)", lines[index + 1]) if index + 1 < len(lines) else None
+        if reason:
+            waived[row.group(1)] = reason.group(1)
+        else:
+            errors.append(f"{row.group(1)} is listed as unreachable without a reason")
+    if not named:
+        errors.append(f"{path} names no cover point")
+    return named, waived, errors
+
+
+def cover_points(points):
+    # Verilator names a cover property by its label in the o field, summed over instances
+    counts, files, errors = defaultdict(int), {}, []
+    for _, fields, count in points:
+        if fields.get("t") != "user" or not fields.get("f", "").startswith(CHECKER_DIR):
+            continue
+        name = fields.get("o", "")
+        if files.setdefault(name, fields["f"]) != fields["f"]:
+            errors.append(f"{name} is declared in {files[name]} and {fields['f']}")
+        counts[name] += count
+    return counts, errors
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -172,7 +219,8 @@ def main():
     # Merge every run, then keep the RTL points for annotation and scoring
     merged = args.out / "merged.dat"
     tool([args.verilator_coverage, "--write", str(merged)] + [str(path) for path in data], "merge")
-    rtl_points = [point for point in read_points(merged) if is_rtl(point[1].get("f", ""))]
+    all_points = read_points(merged)
+    rtl_points = [point for point in all_points if is_rtl(point[1].get("f", ""))]
     rtl_dat = args.out / "rtl.dat"
     with open(rtl_dat, "w", encoding="latin-1") as handle:
         handle.write(HEADER)
@@ -289,6 +337,37 @@ def main():
         say(f"  {len(arms):4} arms   {name}: "
             + ", ".join(f"{line} {arm}" for line, _, arm in arms))
 
+    # Cover points against the plan
+    named, waived, cover_errors = read_plan(args.plan)
+    counts, declared_errors = cover_points(all_points)
+    cover_errors += declared_errors
+    missed = []
+    say()
+    say(f"cover points named in the plan: {len(named)}")
+    for name in named:
+        if name not in counts:
+            cover_errors.append(f"{name} is named in the plan but has no data, it is not declared"
+                                " or no run built its checker")
+        elif counts[name] and name in waived:
+            cover_errors.append(f"{name} is listed as unreachable but was hit {counts[name]} times")
+        elif not counts[name] and name in waived:
+            say(f"  {name:<26} unreachable: {waived[name]}")
+        elif not counts[name]:
+            missed.append(name)
+        else:
+            say(f"  {name:<26} {counts[name]:>10}")
+    for name in missed:
+        say(f"  {name:<26} {'not hit':>10}")
+    for name in sorted(set(counts) - set(named)):
+        cover_errors.append(f"{name} is declared in {CHECKER_DIR} but the plan does not name it")
+    for name in sorted(set(waived) - set(named)):
+        cover_errors.append(f"{name} is waived but not named in the plan")
+    hit_points = sum(1 for name in named if counts.get(name))
+    say(f"cover points: {hit_points} of {len(named)} hit, {len(set(waived) & set(named))}"
+        f" unreachable, {len(missed)} missed")
+    for error in cover_errors:
+        say(f"cover point error: {error}")
+
     say()
     say(f"runs merged: {len(data)}, known failures among them: {len(known)}"
         + (f" ({' '.join(sorted(known))})" if known else ""))
@@ -306,9 +385,12 @@ def main():
     line_pct = percent(totals[0], totals[1])
     branch_pct = percent(totals[2], totals[3])
     met = line_pct >= args.target and branch_pct >= args.target
-    ok = met and not problems and not exclusion_errors
+    covered = not missed and not cover_errors
+    ok = met and covered and not problems and not exclusion_errors
     verdict = "met" if met else "missed"
-    if not ok and met:
+    if met and not covered:
+        verdict = "met, but cover points are missed or wrong"
+    elif not ok and met:
         verdict = "met, but inputs are missing or exclusions are wrong"
     say(f"coverage: lines {line_pct:.1f}% ({totals[0]}/{totals[1]}), branches {branch_pct:.1f}% "
         f"({totals[2]}/{totals[3]}), target {args.target:g}%: {verdict}")
