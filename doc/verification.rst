@@ -1,0 +1,257 @@
+Kecskemet-LRP test plan
+=======================
+
+Every top-level test drives the block through the plant testbench (``dv/tb``), which models the SPAD
+photons, the TDC with parity errors, the laser shots, an APB master and two AXI4-Stream sinks with
+random backpressure. The testbench writes the scene it played, edge by edge, and the records,
+histograms and snapshots it received. The reference model (``dv/model``) replays the scene from the
+interface specification alone and compares every record field, every drained histogram word, every
+snapshot beat and every per-lane drop count exactly. It also reports the range error of hard targets
+against a floating-point pile-up corrected ranging and the cycles from each frame's last shot to its
+last record, which ``make test`` turns into failures above 0.1 bin RMS and 34,000 cycles. The tests
+themselves read registers and record fields that they can predict from the ports.
+
+The bound checkers in ``rtl/chk`` hold the concurrent assertions on handshakes, FIFOs, bank states,
+the token queue and the keep guard, and they run in every simulation. The unit testbenches in
+``dv/unit`` check the accumulator, Coates pipeline, echo finder, weather classifier, ingest unit and
+register file against models of their own, written from the specification. The proofs in ``formal``
+cover the accumulator at 2 lanes and 16 bins.
+
+A top-level test is run as ``make top-NAME.SEED`` on seeds 1 and 2, and as ``make top-min-NAME.SEED``
+in the minimal build where the table says so. ``weather`` runs on the weather seeds and feeds
+``make weather-score``.
+
+Cover points
+------------
+
+Cover points are ``cover property`` statements in the bound modules ``rtl/chk/kl_*_cov.sv``. Each is
+named by its label, which is the name used in the tables below. ``make coverage`` counts them with
+Verilator over every top-level run of both builds and every unit testbench except the echo finder's,
+and fails when a point named in this plan is not hit, has no data, or is declared in a checker but
+not named here. The script takes the names from this file, so the tables are the list of points. A
+point that no test can reach must be listed under `Unreachable cover points`_ with its reason, and
+the script then fails if it is hit after all.
+
+A cover point counts the cycles where its condition holds, summed over the lanes, engines and runs,
+so a point in a lane module is hit when any lane reaches it.
+
+Event path
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - feature or corner case
+     - tests
+     - cover points
+   * - Parity check, drop reason 0
+     - ``parity_all``, ``frames``, ``regs``, ingest unit
+     - ``c_drop_parity``
+   * - Window check: no frame open, before ``INIT_DONE``, ``BLANK_END``, ``RANGE_LIMIT``, bins above
+       2,047
+     - ``window_limits``, ``reset_mid``, ``reset_apb``, ingest unit
+     - ``c_drop_window``
+   * - Hot lane: the ``HOT_LIMIT`` + 1-th event masks the lane for the rest of its frame, the next
+       frame clears it
+     - ``hot``, ingest unit
+     - ``c_hot_masked``, ``c_drop_hot``
+   * - Overrun drop of events of a dropped frame
+     - ``overrun_apb``, ``overrun_release``, ``token_five``, ``one_shot``
+     - ``c_drop_overrun``
+   * - Burst FIFO full and the FIFO drop, with the accumulator stalled by the testbench
+     - ingest unit (backpressure run)
+     - ``c_fifo_full``, ``c_drop_fifo``
+   * - Count conservation: every event lands in one bin of its lane's frame or in exactly one drop
+       counter
+     - every top-level run, ingest unit, accumulator unit, proof ``prove``
+     - all drop points above
+   * - One event per lane per cycle with zero loss, 256-cycle bursts on one bin in all 16 lanes
+     - ``zero_loss``, ``burst``
+     - ``c_hazard_near_bank0``, ``c_hazard_near_bank1``
+   * - Read-modify-write hazard on the same word one and two events back, in each bank
+     - accumulator unit (directed hazards), ``burst``, ``zero_loss``, proof ``cover``
+     - ``c_hazard_near_bank0``, ``c_hazard_near_bank1``, ``c_hazard_far_bank0``,
+       ``c_hazard_far_bank1``
+   * - Bin saturation at 4,095, held by further events, ``IRQ_STATUS.SATURATION``
+     - ``burst``, ``sun_pileup``, accumulator unit
+     - ``c_bin_saturate``, ``c_bin_hold``
+   * - Frame attribution: an event in the cycle of a strobe, drops outside a frame counted in the next
+     - ingest unit, ``enable_clear``, ``reset_mid``
+     -
+   * - A bank is all zero before it accumulates again, and a frame never mixes bins of two frames
+     - proof ``prove``, accumulator unit, every top-level run (drained words against the model)
+     -
+
+Shots and frames
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - feature or corner case
+     - tests
+     - cover points
+   * - Repeated shot ID: one shot, repeat flag, ``DUP_COUNT``
+     - ``skip``, ``ids``, ingest unit
+     - ``c_shot_repeat``
+   * - Shot ID skipped mid-frame within ``SKIP_MAX``: missed shots added, skip flag,
+       ``MISSING_COUNT``
+     - ``skip``, ``ids``, ingest unit
+     - ``c_shot_skip``
+   * - ID error: backward or oversized step, one shot, ``ID_ERROR_COUNT``
+     - ``skip``, ``ids``, ingest unit
+     - ``c_shot_id_error``
+   * - A skip whose missed shots complete the frame, the long flag, span saturation
+     - ``skip``, ``ids``, ingest unit
+     -
+   * - Frame closed by its shot count, the same strobe opening the next
+     - every multi-frame test
+     - ``c_close_count``
+   * - Frame closed by the listen timeout
+     - ``smoke``, ``frames``, ``one_shot``, ingest unit
+     - ``c_close_timeout``
+   * - Frame closed by clearing ``ENABLE``, short flag, ``ENABLE`` cleared with a strobe in the same
+       cycle
+     - ``enable_clear``, ingest unit
+     - ``c_close_enable``
+   * - Parameters written over APB take effect only at the next frame boundary
+     - ``frames`` (``WINDOW`` written mid-frame), ``overrun_apb`` (written with the opening strobe),
+       ``cover_param``
+     - ``c_param_next_frame``
+   * - Both banks held when a frame opens: the frame is dropped, counted and flagged, and the frames
+       holding the banks are not touched
+     - ``overrun_apb``, ``overrun_release``, ``token_five``, ``one_shot``
+     - ``c_banks_held_drop``
+   * - Records of a dropped run written while one bank drains and the other holds a full frame
+     - ``token_five``, ``overrun_release``
+     - ``c_run_while_draining``
+   * - Frame token queue at its bound of five tokens
+     - ``token_five``
+     - ``c_token_depth_max``
+   * - Every frame gives exactly 16 records, dropped frames included
+     - every top-level run
+     -
+
+Processing
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - feature or corner case
+     - tests
+     - cover points
+   * - Coates correction with the seeded reciprocal and the interpolated log, bit exact
+     - Coates unit, every default-build top-level run
+     -
+   * - Pile-up cut-off on ``PILEUP_DMIN`` or D <= h, saturation under full-sun pile-up
+     - Coates unit, ``sun_pileup``
+     - ``c_pileup_cutoff``
+   * - Noise floor from the 25th percentile of the block means, partial cut-off block, threshold
+     - ``sun_pileup``, ``frames``, every top-level run
+     -
+   * - 4-tap filter, local maxima, prominence, width, rise and area
+     - echo unit, ``ranging``, ``fog_merge``, every top-level run
+     -
+   * - More than eight candidates in one pixel, the ranked list keeps the first eight
+     - echo unit, ``fog_target``, ``worst_time``
+     - ``c_list_overflow``
+   * - Parabolic sub-bin offset, range offset and scale, range clamp
+     - ``ranging``, ``range_limits``, echo unit
+     -
+   * - Hard-target range error at most 0.1 bin RMS, 64 shots, peak SNR 10 or more
+     - ``ranging``
+     -
+   * - Last shot to last record within 34,000 cycles without backpressure
+     - ``worst_time``, ``smoke``
+     -
+
+Weather classifier
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - feature or corner case
+     - tests
+     - cover points
+   * - Fog layer of exactly ``FOG_K`` pixels, and one of ``FOG_K`` - 1 that is not fog
+     - weather unit (directed frames), ``weather``
+     - ``c_fog_at_k``, ``c_fog_below_k``
+   * - Rain test with a previous frame, rain suppressed
+     - ``night_rain``, ``weather``, weather unit
+     - ``c_rain_prev``, ``c_rain_suppressed``
+   * - Rain test without a previous frame, soft reported as uncertain
+     - ``rain_first``, weather unit
+     - ``c_rain_no_prev``
+   * - More than four survivors in one pixel, overflow flag
+     - ``worst_time``, weather unit
+     - ``c_slot_overflow``
+   * - A protected echo (narrow, SNR above the keep threshold) is never suppressed
+     - ``fog_target``, ``fog_merge``, ``weather``, weather unit, keep-guard assertion
+     -
+   * - A hard target beyond dense fog
+     - ``fog_target``
+     -
+   * - A fog peak merging with a target two bins away
+     - ``fog_merge``
+     -
+   * - At least 95% of fog-only and rain-only echoes suppressed, 99% of hard targets kept
+     - ``weather`` (``make weather-score``)
+     -
+   * - Minimal build: no fog or rain test, every unprotected soft candidate suppressed
+     - ``min-fog_target``, ``min-rain_first``, weather unit
+     -
+
+Records, snapshot and registers
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - feature or corner case
+     - tests
+     - cover points
+   * - Output FIFO full while the record sink holds ``tready`` low
+     - ``overrun_apb``, ``token_five``, ``cover_param``
+     - ``c_out_fifo_full``
+   * - Snapshot of one pixel per frame, skipped while the buffer is still being sent, skip flag in
+       the next header
+     - ``snap_stall``, ``frames``
+     - ``c_snap_skipped``
+   * - Register map, reserved bits, ``pslverr_o`` on unmapped, read-only, partial-strobe and illegal
+       writes
+     - ``regs``, register unit
+     -
+   * - W1C and a new interrupt event in one cycle, ``STAT_CLEAR`` and an increment in one cycle,
+       statistics saturating at 4,095
+     - ``regs``, register unit
+     -
+   * - APB write of a parameter in the cycle a frame opens
+     - ``overrun_apb``
+     -
+   * - Reset in mid-traffic: outputs low, both banks cleared, ``INIT_DONE`` after 512 cycles
+     - ``reset_mid``, ``reset_apb``
+     - ``c_reset_mid_traffic``
+   * - APB access in the first cycle after reset ends: an access phase that waited through reset, and
+       a setup phase at the first edge
+     - ``reset_mid``, ``reset_apb``
+     - ``c_apb_first_access``, ``c_apb_first_setup``
+
+Unreachable cover points
+------------------------
+
+None of the points above is unreachable at present. The FIFO points are reached only in the ingest
+unit testbench, because the accumulator never stalls after ``INIT_DONE`` at the top level.
+
+What is not covered
+-------------------
+
+A bank freed in the same cycle as a frame opens is not aimed at by any directed test, and no cover
+point counts it. The echo finder's unit testbench is left out of ``make coverage`` (see the coverage
+notes in ``dv/cov``), so its stimulus adds nothing to the counts above.
