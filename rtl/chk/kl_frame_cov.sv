@@ -2,18 +2,17 @@
 module kl_frame_cov
   import kl_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [BANKS-1:0][    1:0] bank_state,
-    input logic                      frame_open,
-    input logic                      free_valid,
-    input logic                      run_take,
-    input kl_token_t                 head,
-    input logic [  TOKEN_DEPTH:0]    token_count
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic           [    BANKS-1:0][1:0] bank_state,
+    input logic                                frame_open,
+    input logic                                free_valid,
+    input logic                                run_take,
+    input kl_token_kind_e                      head_kind,
+    input logic           [TOKEN_DEPTH:0]      token_count
 );
 
   // Bank state encoding of kl_frame_seq
-  localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] FULL = 2'd2;
   localparam logic [1:0] DRAINING = 2'd3;
 
@@ -28,7 +27,7 @@ module kl_frame_cov
   // Overrun records written while one bank drains and the other waits full
   c_run_while_draining :
   cover property (@(posedge clk) disable iff (!rst_n)
-      run_take && (head.kind == TOKEN_RUN) && draining_with_full);
+      run_take && (head_kind == TOKEN_RUN) && draining_with_full);
 
   c_token_depth_max :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -6,6 +6,6 @@ bind kl_frame_seq kl_frame_cov u_frame_cov (
     .frame_open (frame.open),
     .free_valid (frame.free_valid),
     .run_take   (token.run_take),
-    .head       (token.head),
+    .head_kind  (token.head.kind),
     .token_count(token.count)
 );

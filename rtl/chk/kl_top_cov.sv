@@ -7,7 +7,7 @@ module kl_top_cov
     input logic             psel,
     input logic             penable,
     input logic             pwrite,
-    input logic [     11:0] paddr,
+    input logic [     11:2] paddr,
     input logic             pready,
     input logic             pslverr,
     input logic [LANES-1:0] tdc_valid,

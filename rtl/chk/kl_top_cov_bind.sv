@@ -5,7 +5,7 @@ bind kl_top kl_top_cov u_top_cov (
     .psel      (psel_i),
     .penable   (penable_i),
     .pwrite    (pwrite_i),
-    .paddr     (paddr_i),
+    .paddr     (paddr_i[11:2]),
     .pready    (pready_o),
     .pslverr   (pslverr_o),
     .tdc_valid (tdc_valid_i),

@@ -11,13 +11,13 @@ module kl_weather_cov
     input logic [LANES*CANDS-1:0][BIN_W-1:0] entry_bin,
     input logic                              probe_valid,
     input logic                              probe_soft,
-    input logic [            BIN_W:0]        probe_low,
-    input logic [            BIN_W:0]        probe_high,
-    input logic [              4:0]          fog_k,
+    input logic [        BIN_W:0]            probe_low,
+    input logic [        BIN_W:0]            probe_high,
+    input logic [            4:0]            fog_k,
     input logic                              prev_valid,
     input logic                              rain_suppressed,
     input logic                              launch,
-    input logic [    CAND_IDX_W:0]           survive_count
+    input logic [   CAND_IDX_W:0]            survive_count
 );
 
   localparam bit WEATHER = WEATHER_EN != 0;
