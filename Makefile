@@ -39,7 +39,7 @@ UNIT_TOP_echo  := tb_kl_pass2
 UNIT_GEN_echo  := gen_cases.py
 unit_top        = $(or $(UNIT_TOP_$(1)),tb_kl_$(1))
 unit_gen        = $(or $(UNIT_GEN_$(1)),gen.py)
-unit: $(addprefix unit-,$(UNITS))
+unit: $(addprefix unit-,$(UNITS)) unit-ingest-backpressure
 
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
@@ -48,6 +48,15 @@ unit-%:
 	$(call sim_run,dv/unit/$*/files.f,$(call unit_top,$*),1,+outdir=$(BUILD)/unit/$*,$(BUILD)/unit/$*/sim.log) \
 	  || { tail -40 $(BUILD)/unit/$*/sim.log; exit 1; }
 	@grep -E "passed|PASS" $(BUILD)/unit/$*/sim.log | tail -2
+
+# The ingest testbench again with the accumulator stalled at random, so that burst FIFOs fill
+.PHONY: unit-ingest-backpressure
+unit-ingest-backpressure: dir = $(BUILD)/unit/ingest-backpressure
+unit-ingest-backpressure:
+	@mkdir -p $(dir)
+	$(call sim_run,dv/unit/ingest/files.f,tb_kl_ingest,1,+outdir=$(dir) +backpressure,$(dir)/sim.log) \
+	  || { tail -40 $(dir)/sim.log; exit 1; }
+	@grep -E "FIFO drops|PASS" $(dir)/sim.log | tail -2
 
 # Top-level tests: simulate, then check against the reference model. A run named in
 # KNOWN_FAIL is reported but does not fail the target; the README lists each with its reason.
