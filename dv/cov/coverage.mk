@@ -27,7 +27,8 @@ COV_TOP_RUNS  ?= $(or $(TOP_RUNS),$(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),
 # The simulator runs it in make test.
 COV_UNITS     ?= $(filter-out echo,$(UNITS))
 COV_RUN_DIRS   = $(addprefix $(COV_DIR)/run/top-,$(COV_TOP_RUNS)) \
-                 $(addprefix $(COV_DIR)/run/unit-,$(COV_UNITS))
+                 $(addprefix $(COV_DIR)/run/unit-,$(COV_UNITS)) \
+                 $(if $(filter ingest,$(COV_UNITS)),$(COV_DIR)/run/unit-ingest-backpressure)
 
 COV_SOURCES := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv rtl/*/*/*.f rtl/*/*/*.sv)
 COV_TB_SRC  := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
@@ -94,17 +95,26 @@ $(COV_DIR)/run/top-min-%/status: $(COV_DIR)/model/top-min/sim cov-force
 $(COV_DIR)/run/top-%/status: $(COV_DIR)/model/top/sim cov-force
 	$(call cov_top_run,$(@D),top,$(basename $*),$(subst .,,$(suffix $*)))
 
+# $(1) run directory, $(2) unit, $(3) extra plusargs
+define cov_unit_run
+	@rm -rf $(1); mkdir -p $(1)
+	@if [ -f dv/unit/$(2)/$(call unit_gen,$(2)) ]; then \
+	  $(PYTHON) dv/unit/$(2)/$(call unit_gen,$(2)) $(1) > $(1)/gen.log 2>&1; fi
+	@$(COV_DIR)/model/unit-$(2)/sim +verilator+seed+1 +verilator+coverage+file+$(1)/coverage.dat \
+	  +outdir=$(1) $(3) > $(1)/sim.log 2>&1; echo $$? > $(1)/sim.rc
+	@if [ "$$(cat $(1)/sim.rc)" = 0 ] \
+	    && grep -q -E "PASS| [1-9][0-9]* passed, 0 failed" $(1)/sim.log \
+	    && ! grep -q -E "FAIL|%Error|%Fatal" $(1)/sim.log; then \
+	  echo PASS > $(1)/status; else echo FAIL > $(1)/status; fi
+	@echo "coverage run $(notdir $(1)): $$(cat $(1)/status)"
+endef
+
 $(COV_DIR)/run/unit-%/status: $(COV_DIR)/model/unit-%/sim cov-force
-	@rm -rf $(@D); mkdir -p $(@D)
-	@if [ -f dv/unit/$*/$(call unit_gen,$*) ]; then \
-	  $(PYTHON) dv/unit/$*/$(call unit_gen,$*) $(@D) > $(@D)/gen.log 2>&1; fi
-	@$(COV_DIR)/model/unit-$*/sim +verilator+seed+1 +verilator+coverage+file+$(@D)/coverage.dat \
-	  +outdir=$(@D) > $(@D)/sim.log 2>&1; echo $$? > $(@D)/sim.rc
-	@if [ "$$(cat $(@D)/sim.rc)" = 0 ] \
-	    && grep -q -E "PASS| [1-9][0-9]* passed, 0 failed" $(@D)/sim.log \
-	    && ! grep -q -E "FAIL|%Error|%Fatal" $(@D)/sim.log; then \
-	  echo PASS > $(@D)/status; else echo FAIL > $(@D)/status; fi
-	@echo "coverage run unit-$*: $$(cat $(@D)/status)"
+	$(call cov_unit_run,$(@D),$*,)
+
+# The ingest testbench with the accumulator stalled, the only run that fills a burst FIFO
+$(COV_DIR)/run/unit-ingest-backpressure/status: $(COV_DIR)/model/unit-ingest/sim cov-force
+	$(call cov_unit_run,$(@D),ingest,+backpressure)
 
 .PHONY: cov-force
 cov-force:
