@@ -26,11 +26,12 @@ Cover points
 
 Cover points are ``cover property`` statements in the bound modules ``rtl/chk/kl_*_cov.sv``. Each is
 named by its label, which is the name used in the tables below. ``make coverage`` counts them with
-Verilator over every top-level run of both builds and every unit testbench except the echo finder's,
-and fails when a point named in this plan is not hit, has no data, or is declared in a checker but
-not named here. The script takes the names from this file, so the tables are the list of points. A
-point that no test can reach must be listed under `Unreachable cover points`_ with its reason, and
-the script then fails if it is hit after all.
+Verilator over every top-level run of both builds, every unit testbench except the echo finder's,
+and the ingest testbench's backpressure run. It fails when a point named in this plan is not hit or
+has no data, and when a checker declares a point that the plan does not name. The script takes the
+names from this file, so the tables are the list of points. A point that no test can reach must be
+listed under `Unreachable cover points`_ with its reason, and the script then fails if it is hit
+after all.
 
 A cover point counts the cycles where its condition holds, summed over the lanes, engines and runs,
 so a point in a lane module is hit when any lane reaches it.
@@ -60,7 +61,7 @@ Event path
      - ``overrun_apb``, ``overrun_release``, ``token_five``, ``one_shot``
      - ``c_drop_overrun``
    * - Burst FIFO full and the FIFO drop, with the accumulator stalled by the testbench
-     - ingest unit (backpressure run)
+     - ingest unit with backpressure (``make unit-ingest-backpressure``)
      - ``c_fifo_full``, ``c_drop_fifo``
    * - Count conservation: every event lands in one bin of its lane's frame or in exactly one drop
        counter
@@ -103,7 +104,7 @@ Shots and frames
    * - ID error: backward or oversized step, one shot, ``ID_ERROR_COUNT``
      - ``skip``, ``ids``, ingest unit
      - ``c_shot_id_error``
-   * - A skip whose missed shots complete the frame, the long flag, span saturation
+   * - A skip whose missed shots complete the frame, the long flag
      - ``skip``, ``ids``, ingest unit
      -
    * - Frame closed by its shot count, the same strobe opening the next
@@ -117,9 +118,11 @@ Shots and frames
      - ``enable_clear``, ingest unit
      - ``c_close_enable``
    * - Parameters written over APB take effect only at the next frame boundary
-     - ``frames`` (``WINDOW`` written mid-frame), ``overrun_apb`` (written with the opening strobe),
-       ``cover_param``
+     - ``frames`` (``WINDOW`` written mid-frame), ``overrun_apb``
      - ``c_param_next_frame``
+   * - APB writes during accumulation while the output is held back into overrun
+     - ``overrun_apb``
+     - ``c_param_next_frame``, ``c_banks_held_drop``, ``c_out_fifo_full``
    * - Both banks held when a frame opens: the frame is dropped, counted and flagged, and the frames
        holding the banks are not touched
      - ``overrun_apb``, ``overrun_release``, ``token_five``, ``one_shot``
@@ -218,7 +221,7 @@ Records, snapshot and registers
      - tests
      - cover points
    * - Output FIFO full while the record sink holds ``tready`` low
-     - ``overrun_apb``, ``token_five``, ``cover_param``
+     - ``overrun_apb``, ``token_five``
      - ``c_out_fifo_full``
    * - Snapshot of one pixel per frame, skipped while the buffer is still being sent, skip flag in
        the next header
@@ -247,11 +250,13 @@ Unreachable cover points
 ------------------------
 
 None of the points above is unreachable at present. The FIFO points are reached only in the ingest
-unit testbench, because the accumulator never stalls after ``INIT_DONE`` at the top level.
+testbench, because the accumulator never stalls after ``INIT_DONE`` at the top level.
 
 What is not covered
 -------------------
 
-A bank freed in the same cycle as a frame opens is not aimed at by any directed test, and no cover
-point counts it. The echo finder's unit testbench is left out of ``make coverage`` (see the coverage
-notes in ``dv/cov``), so its stimulus adds nothing to the counts above.
+No directed test aims at a bank freed in the same cycle as a frame opens, or at a frame span
+saturating at 4,095, and no cover point counts either. Only the default and the minimal build are
+simulated, so a build that leaves out just one of pile-up correction, weather confirmation and the
+snapshot port is not run. The echo finder's unit testbench is left out of ``make coverage`` (see the
+coverage notes in ``dv/cov``), so its stimulus adds nothing to the counts above.
