@@ -49,7 +49,7 @@ UNIT_DUT_echo  := kl_pass2
 unit_top        = $(or $(UNIT_TOP_$(1)),tb_kl_$(1))
 unit_gen        = $(or $(UNIT_GEN_$(1)),gen.py)
 unit_dut        = $(or $(UNIT_DUT_$(1)),kl_$(1))
-unit: $(addprefix unit-,$(UNITS))
+unit: $(addprefix unit-,$(UNITS)) unit-ingest-backpressure
 
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
@@ -59,12 +59,22 @@ unit-%:
 	  || { tail -40 $(BUILD)/unit/$*/sim.log; exit 1; }
 	@grep -E "passed|PASS" $(BUILD)/unit/$*/sim.log | tail -2
 
+# The ingest testbench again with the accumulator stalled at random, so that burst FIFOs fill
+.PHONY: unit-ingest-backpressure
+unit-ingest-backpressure: dir = $(BUILD)/unit/ingest-backpressure
+unit-ingest-backpressure:
+	@mkdir -p $(dir)
+	$(call sim_run,dv/unit/ingest/files.f,tb_kl_ingest,1,+outdir=$(dir) +backpressure,$(dir)/sim.log,kl_ingest) \
+	  || { tail -40 $(dir)/sim.log; exit 1; }
+	@grep -E "FIFO drops|PASS" $(dir)/sim.log | tail -2
+
 # Top-level tests: simulate, then check against the reference model. A run named in
 # KNOWN_FAIL is reported but does not fail the target; the README lists each with its reason.
 TOP_TESTS := smoke frames burst skip zero_loss ids parity_all hot window_limits sun_pileup \
              range_limits ranging worst_time fog_target fog_merge rain_first night_rain \
              overrun_apb overrun_release one_shot token_five enable_clear snap_stall reset_mid regs \
-             stress_frames stress_overrun stress_regs
+             stress_frames stress_overrun stress_regs \
+             reset_apb
 MIN_TESTS := smoke frames fog_target rain_first
 WEATHER_SEEDS := 1 2
 KNOWN_FAIL :=

@@ -1,4 +1,4 @@
-# Line and branch coverage of the RTL with Verilator over the unit and top-level tests
+# Line, branch and cover point coverage of the RTL with Verilator over the unit and top-level tests
 
 COV_MK := $(lastword $(MAKEFILE_LIST))
 
@@ -9,12 +9,13 @@ COV_MAIN_MK   := $(firstword $(MAKEFILE_LIST))
 COV_DIR       ?= $(or $(BUILD),build)/cov
 COV_JOBS      ?= $(or $(JOBS),$(shell nproc))
 COV_TARGET    ?= 90
+COV_PLAN      ?= doc/verification.rst
 VERILATOR     ?= verilator
 VERILATOR_COV ?= verilator_coverage
 
 # One model per build, compiled at -O2 or lower for the host's generic architecture. Every
 # variable without an initializer, memories included, starts from the run's seed.
-COV_VFLAGS ?= --binary --timing --timescale 1ns/1ps --coverage-line --assert --x-initial unique \
+COV_VFLAGS ?= --binary --timing --timescale 1ns/1ps --coverage-line --coverage-user --assert --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style --build-jobs $(COV_JOBS) \
               -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 COV_MIN_PARAMS ?= $(or $(subst -G ,-G,$(MIN_PARAMS)),-GPILEUP_EN=0 -GWEATHER_EN=0 -GSNAPSHOT_EN=0)
@@ -24,7 +25,8 @@ COV_CHECK_FLAGS ?= $(CHECK_FLAGS)
 COV_TOP_RUNS  ?= $(or $(TOP_RUNS),$(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s))))
 COV_UNITS     ?= $(UNITS)
 COV_RUN_DIRS   = $(addprefix $(COV_DIR)/run/top-,$(COV_TOP_RUNS)) \
-                 $(addprefix $(COV_DIR)/run/unit-,$(COV_UNITS))
+                 $(addprefix $(COV_DIR)/run/unit-,$(COV_UNITS)) \
+                 $(if $(filter ingest,$(COV_UNITS)),$(COV_DIR)/run/unit-ingest-backpressure)
 
 COV_SOURCES := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv rtl/*/*/*.f rtl/*/*/*.sv)
 COV_TB_SRC  := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
@@ -41,7 +43,8 @@ coverage:
 	  $(addsuffix /status,$(COV_RUN_DIRS))
 	$(PYTHON) dv/cov/kl_cov.py --out $(COV_DIR) --target $(COV_TARGET) \
 	  --exclusions dv/cov/exclusions.txt --filelist $(or $(RTL_F),rtl/kl.f) \
-	  --verilator-coverage $(VERILATOR_COV) --start-file $(COV_DIR)/start $(COV_RUN_DIRS)
+	  --verilator-coverage $(VERILATOR_COV) --start-file $(COV_DIR)/start --plan $(COV_PLAN) \
+	  $(COV_RUN_DIRS)
 
 cov-clean:
 	rm -rf $(COV_DIR)
@@ -90,17 +93,26 @@ $(COV_DIR)/run/top-min-%/status: $(COV_DIR)/model/top-min/sim cov-force
 $(COV_DIR)/run/top-%/status: $(COV_DIR)/model/top/sim cov-force
 	$(call cov_top_run,$(@D),top,$(basename $*),$(subst .,,$(suffix $*)))
 
+# $(1) run directory, $(2) unit, $(3) extra plusargs
+define cov_unit_run
+	@rm -rf $(1); mkdir -p $(1)
+	@if [ -f dv/unit/$(2)/$(call unit_gen,$(2)) ]; then \
+	  $(PYTHON) dv/unit/$(2)/$(call unit_gen,$(2)) $(1) > $(1)/gen.log 2>&1; fi
+	@$(COV_DIR)/model/unit-$(2)/sim +verilator+seed+1 +verilator+rand+reset+2 +verilator+coverage+file+$(1)/coverage.dat \
+	  +outdir=$(1) $(3) > $(1)/sim.log 2>&1; echo $$? > $(1)/sim.rc
+	@if [ "$$(cat $(1)/sim.rc)" = 0 ] \
+	    && grep -q -E "PASS| [1-9][0-9]* passed, 0 failed" $(1)/sim.log \
+	    && ! grep -q -E "FAIL|%Error|%Fatal" $(1)/sim.log; then \
+	  echo PASS > $(1)/status; else echo FAIL > $(1)/status; fi
+	@echo "coverage run $(notdir $(1)): $$(cat $(1)/status)"
+endef
+
 $(COV_DIR)/run/unit-%/status: $(COV_DIR)/model/unit-%/sim cov-force
-	@rm -rf $(@D); mkdir -p $(@D)
-	@if [ -f dv/unit/$*/$(call unit_gen,$*) ]; then \
-	  $(PYTHON) dv/unit/$*/$(call unit_gen,$*) $(@D) > $(@D)/gen.log 2>&1; fi
-	@$(COV_DIR)/model/unit-$*/sim +verilator+seed+1 +verilator+rand+reset+2 +verilator+coverage+file+$(@D)/coverage.dat \
-	  +outdir=$(@D) > $(@D)/sim.log 2>&1; echo $$? > $(@D)/sim.rc
-	@if [ "$$(cat $(@D)/sim.rc)" = 0 ] \
-	    && grep -q -E "PASS| [1-9][0-9]* passed, 0 failed" $(@D)/sim.log \
-	    && ! grep -q -E "FAIL|%Error|%Fatal" $(@D)/sim.log; then \
-	  echo PASS > $(@D)/status; else echo FAIL > $(@D)/status; fi
-	@echo "coverage run unit-$*: $$(cat $(@D)/status)"
+	$(call cov_unit_run,$(@D),$*,)
+
+# The ingest testbench with the accumulator stalled, the only run that fills a burst FIFO
+$(COV_DIR)/run/unit-ingest-backpressure/status: $(COV_DIR)/model/unit-ingest/sim cov-force
+	$(call cov_unit_run,$(@D),ingest,+backpressure)
 
 .PHONY: cov-force
 cov-force:
