@@ -885,12 +885,18 @@ def test_overrun_bounds():
     assert not chk.failed
     # frame 3 opens at 3000, after both banks were freed: must not drop
     chk = kl_check.Checker(None, [])
-    kl_check.check_overrun(chk, 0, frames, {2, 3}, {**records, 2: [(2700, None)] * 16}, {})
+    kl_check.check_overrun(chk, 0, frames, {2, 3},
+                           {**records, 2: [(2700, None)] * 16, 3: [(3100, None)] * 16}, {})
     assert chk.failed == {("frame", 0, 3)}
     # frame 2 kept a bank although frames 0 and 1 were both still read at 2000
     chk = kl_check.Checker(None, [])
-    kl_check.check_overrun(chk, 0, frames, set(), records, {0: 2100, 1: 2200})
+    kl_check.check_overrun(chk, 0, frames, set(), {**records, 2: [(2800, None)] * 16},
+                           {0: 2100, 1: 2200})
     assert ("frame", 0, 2) in chk.failed
+    # a frame without records, cut off by a reset, is not judged
+    chk = kl_check.Checker(None, [])
+    kl_check.check_overrun(chk, 0, frames, {2, 3}, {**records, 2: [(2700, None)] * 16}, {})
+    assert not chk.failed
 
 
 def main():

@@ -10,3 +10,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/kl_proc_if.sv" -match "*'param'*"
 // Read by the bound checkers only: the draining bank and the bank of the head token
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/kl_proc_if.sv" -match "*'bank'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/kl_token_if.sv" -match "*'head'*"
+
+// Pass 2 registers the whole parameter set at its input and its units read their own fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/engine/kl_pass2.sv" -match "*'param_q'*"
