@@ -119,3 +119,13 @@ against the reference model unless marked as a unit test or an assertion.
      - The formatter sends each closed frame of a run without waiting. Which records carry the drop
        totals is stated in the specification.
      - ``overrun_release``
+   * - R7
+     - A bin with h/D between 63/64 and 1 before the cut-off is corrected from a log table whose last
+       interval runs from ln 64 to ln 4,096. With h = 127 and D = 128 the correction comes out about
+       30% high, so a near-saturated early bin inflates the floor and the echo heights behind it.
+     - medium
+     - The log is taken of 1 - h/D normalized by its leading zeros, from a 65-entry table of the
+       mantissa, with 1 - h/D formed from D - h once h/D reaches one half. L stays within 1% of
+       -ln(1 - h/D) over the whole range, as the specification states.
+     - Coates unit test (every h in the last 1/64 of D against floating point), model self-tests,
+       ``sun_pileup``
