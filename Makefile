@@ -97,12 +97,15 @@ weather-score: $(foreach s,$(WEATHER_SEEDS),top-weather.$(s))
 	  --records $(BUILD)/top/weather.$(s)/records.txt) | tee $(BUILD)/weather_score.txt | tail -8
 
 # Proofs of the accumulator at 2 lanes and 16 bins (prove: k-induction, sum: bounded to depth 14)
-FORMAL_TASKS := prove cover sum
+# and of the frame sequencer with its token queue (seq_prove: k-induction, seq_cover: reachability)
+FORMAL_TASKS := prove cover sum seq_prove seq_cover
 formal: $(addprefix formal-,$(FORMAL_TASKS))
+
+formal_sby = $(if $(filter seq_%,$(1)),kl_seq.sby,kl_hist.sby)
 
 formal-%:
 	@mkdir -p $(BUILD)/formal
-	cd formal && sby -f -d ../$(BUILD)/formal/$* kl_hist.sby $* > ../$(BUILD)/formal/$*.log 2>&1 \
+	cd formal && sby -f -d ../$(BUILD)/formal/$* $(call formal_sby,$*) $* > ../$(BUILD)/formal/$*.log 2>&1 \
 	  || { tail -20 ../$(BUILD)/formal/$*.log; exit 1; }
 	@grep -h "DONE" $(BUILD)/formal/$*.log | tail -1
 
