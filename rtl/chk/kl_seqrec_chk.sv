@@ -12,6 +12,11 @@ module kl_seqrec_chk
     input logic          [    BANKS-1:0][       1:0] bank_state,
     input logic                                      frame_open,
     input logic                                      frame_close,
+    input logic                                      free_valid,
+    input logic                                      free_bank,
+    input logic          [  FRAME_W-1:0]             frame_number,
+    input logic          [    BANKS-1:0]             pipe_busy,
+    input logic          [    BANKS-1:0]             ingest_busy,
     input logic                                      open_has_bank,
     input logic                                      head_valid,
     input kl_token_t                                 head,
@@ -204,6 +209,167 @@ module kl_seqrec_chk
           |-> job_last[engine] == (job_pixel[engine] >= LANE_W'(LANES - 2)));
       a_job_first :
       assert property (proc_start |-> job_valid[engine] && job_pixel[engine] == LANE_W'(engine));
+    end
+
+    // Our account of frames and banks, as in the formal harness. A frame counts as reported when
+    // the formatter takes a run frame or pops a bank frame.
+    logic [FRAME_W-1:0] opened_q;
+    logic [FRAME_W-1:0] reported_q;
+    logic open_now_q;
+    logic open_with_bank_q;
+    logic open_bank_q;
+    logic [BANKS-1:0] held_q;
+    logic [BANKS-1:0] closed_q;
+    logic [BANKS-1:0] drain_seen_q;
+    logic [BANKS-1:0] bank_popped_q;
+    logic [BANKS-1:0][LANES-1:0] lanes_taken_q;
+    logic [BANKS-1:0][$clog2(LANES+1)-1:0] lanes_read_q;
+    logic older_q;
+    logic [BANKS-1:0] draining;
+    logic [BANKS-1:0] complete;
+    logic [BANKS-1:0] start_due;
+    logic [BANKS-1:0] start_due_q;
+    logic open_with_bank;
+    logic report;
+    logic [FRAME_W-1:0] report_frame;
+    logic [ENGINES-1:0] job_take;
+
+    assign open_with_bank = frame_open && free_valid;
+    assign report = token_take || (token_pop && head.kind == TOKEN_BANK);
+    assign report_frame = head.frame + (token_take ? head.run_emitted : '0);
+    assign job_take = job_valid & job_ready;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        opened_q         <= '0;
+        reported_q       <= '0;
+        open_now_q       <= 1'b0;
+        open_with_bank_q <= 1'b0;
+        open_bank_q      <= 1'b0;
+      end else begin
+        if (frame_open) begin
+          opened_q         <= opened_q + 1'b1;
+          open_now_q       <= 1'b1;
+          open_with_bank_q <= free_valid;
+          open_bank_q      <= free_bank;
+        end else if (frame_close) begin
+          open_now_q <= 1'b0;
+        end
+        if (report) begin
+          reported_q <= reported_q + 1'b1;
+        end
+      end
+    end
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_account
+      assign draining[bank] = held_q[bank]
+          && (drain_seen_q[bank] || (proc_start && proc_bank == 1'(bank)));
+      assign complete[bank] = held_q[bank] && drain_seen_q[bank] && bank_popped_q[bank]
+          && lanes_taken_q[bank] == '1 && lanes_read_q[bank] == ($clog2(LANES+1))'(LANES);
+      assign start_due[bank] = held_q[bank] && closed_q[bank] && !draining[bank]
+          && older_q == 1'(bank) && !pipe_busy[bank] && !ingest_busy[bank];
+
+      // A bank opens again only after all its lanes were read and cleared and its token popped
+      a_free_not_held :
+      assert property (bank_state[bank] == BANK_FREE |-> !held_q[bank]);
+
+      // A FULL bank that holds the oldest frame starts draining once its events have left the
+      // pipelines, and a DRAINING bank is FREE one cycle after its last read and its token's pop
+      a_drain_due :
+      assert property (start_due[bank] |=> proc_start && proc_bank == 1'(bank));
+      a_free_due :
+      assert property (complete[bank] |=> bank_state[bank] == BANK_FREE);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_q        <= '0;
+        closed_q      <= '0;
+        drain_seen_q  <= '0;
+        bank_popped_q <= '0;
+        lanes_taken_q <= '0;
+        lanes_read_q  <= '0;
+        start_due_q   <= '0;
+      end else begin
+        start_due_q <= start_due;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (open_with_bank && free_bank == 1'(bank)) begin
+            held_q[bank]        <= 1'b1;
+            closed_q[bank]      <= 1'b0;
+            drain_seen_q[bank]  <= 1'b0;
+            bank_popped_q[bank] <= 1'b0;
+            lanes_taken_q[bank] <= '0;
+            lanes_read_q[bank]  <= '0;
+          end else begin
+            if (complete[bank]) begin
+              held_q[bank] <= 1'b0;
+            end
+            if (frame_close && open_with_bank_q && open_bank_q == 1'(bank)) begin
+              closed_q[bank] <= 1'b1;
+            end
+            if (proc_start && proc_bank == 1'(bank)) begin
+              drain_seen_q[bank] <= 1'b1;
+            end
+            if (token_pop && head.kind == TOKEN_BANK && head.bank == 1'(bank)) begin
+              bank_popped_q[bank] <= 1'b1;
+            end
+            for (int engine = 0; engine < ENGINES; engine++) begin
+              if (job_take[engine] && job_bank[engine] == 1'(bank)) begin
+                lanes_taken_q[bank][job_pixel[engine]] <= 1'b1;
+              end
+            end
+            if (proc_active && proc_bank == 1'(bank)) begin
+              lanes_read_q[bank] <= lanes_read_q[bank] + ($clog2(LANES+1))'(job_read_done[0])
+                  + ($clog2(LANES+1))'(job_read_done[1]);
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        older_q <= 1'b0;
+      end else begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (complete[bank] && held_q[1-bank]) begin
+            older_q <= !1'(bank);
+          end
+        end
+        if (open_with_bank && !(held_q[!free_bank] && !complete[!free_bank])) begin
+          older_q <= free_bank;
+        end
+      end
+    end
+
+    // Frames are reported once each, in the order they opened and after they closed
+    a_open_number :
+    assert property (frame_open |-> frame_number == opened_q);
+    a_report_order :
+    assert property (report |-> report_frame == reported_q);
+    a_report_opened :
+    assert property (report |-> reported_q != opened_q);
+    a_report_closed :
+    assert property (report |-> !(open_now_q && reported_q == opened_q - 1'b1));
+    a_head_run_next :
+    assert property (head_valid && head.kind == TOKEN_RUN
+        |-> head.frame + head.run_emitted == reported_q);
+    a_head_bank_next :
+    assert property (head_valid && head.kind == TOKEN_BANK |-> head.frame == reported_q);
+    a_none_lost :
+    assert property (token_count == '0 |-> reported_q == opened_q);
+
+    // Ownership and draining order
+    a_open_bank_free :
+    assert property (open_with_bank |-> !held_q[free_bank]);
+    a_drain_oldest :
+    assert property (proc_start |-> start_due_q[proc_bank]);
+    a_pop_bank_frame :
+    assert property (token_pop && head.kind == TOKEN_BANK |-> proc_frame == head.frame);
+
+    for (genvar engine = 0; engine < ENGINES; engine++) begin : g_lane_once
+      a_lane_once :
+      assert property (job_take[engine] |-> !lanes_taken_q[job_bank[engine]][job_pixel[engine]]);
     end
   end
 
