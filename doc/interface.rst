@@ -292,6 +292,15 @@ are not touched.
 A FULL bank starts DRAINING when it holds the oldest undrained frame, no other frame is draining and
 none of its events is still in the ingest pipeline, the FIFO or the accumulator pipeline. It becomes FREE
 once pass 1 has read and cleared all 16 lanes and the formatter has taken its frame's last pixel result.
+
+Each step takes one cycle once its conditions hold, and verification checks this bound. A FULL bank that
+holds the oldest undrained frame is DRAINING in the cycle after the first cycle in which the other bank
+is not DRAINING and none of its events is left in the pipelines. A DRAINING bank is FREE one cycle after
+the later of the two events it waits for, the report of its last lane read by pass 1 and the pop of its
+token by the formatter with the frame's last pixel result. For example, when the formatter pops the token
+at edge *e* and pass 1 has already read all 16 lanes, the bank is FREE from edge *e* + 1, and a frame that
+opens at edge *e* + 2 takes it.
+
 Pass 1 writes zero to every word that it reads, so a bank is all zero before it accumulates again.
 Events of a frame can only reach the bank that the frame took, so the read-and-clear of a draining bank
 never meets an event.
