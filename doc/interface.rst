@@ -316,7 +316,10 @@ opens after it.
 The formatter takes tokens from the head. For a bank frame it waits for the classifier and writes the 16
 records. For a run it writes 16 flagged records for each frame of the run that has closed, without waiting
 for the run to end, and retires the run once it has ended and all its frames are written. The queue holds
-at most five tokens (draining frame, run, full frame, run, newly opened frame) and is eight deep.
+at most five tokens and is eight deep. Runs and bank frames alternate, and a queued bank frame still holds
+its bank, so at most two are queued. The longest queue is therefore a run, a bank frame, a run, a bank
+frame and a run. It is reached when the formatter is still writing the oldest run, both banks hold newer
+frames and a frame is dropped.
 
 The records of a dropped frame carry the per-lane drop counts and hot flags that were collected since the
 last dropped frame of the same run was written, in the records of the last closed frame at the moment
