@@ -223,7 +223,8 @@ module kl_seqrec_chk
     logic [BANKS-1:0] drain_seen_q;
     logic [BANKS-1:0] bank_popped_q;
     logic [BANKS-1:0][LANES-1:0] lanes_taken_q;
-    logic [BANKS-1:0][$clog2(LANES+1)-1:0] lanes_read_q;
+    localparam int READS_W = $clog2(LANES + 1);
+    logic [BANKS-1:0][READS_W-1:0] lanes_read_q;
     logic older_q;
     logic [BANKS-1:0] draining;
     logic [BANKS-1:0] complete;
@@ -265,7 +266,7 @@ module kl_seqrec_chk
       assign draining[bank] = held_q[bank]
           && (drain_seen_q[bank] || (proc_start && proc_bank == 1'(bank)));
       assign complete[bank] = held_q[bank] && drain_seen_q[bank] && bank_popped_q[bank]
-          && lanes_taken_q[bank] == '1 && lanes_read_q[bank] == ($clog2(LANES+1))'(LANES);
+          && lanes_taken_q[bank] == '1 && lanes_read_q[bank] == READS_W'(LANES);
       assign start_due[bank] = held_q[bank] && closed_q[bank] && !draining[bank]
           && older_q == 1'(bank) && !pipe_busy[bank] && !ingest_busy[bank];
 
@@ -319,8 +320,8 @@ module kl_seqrec_chk
               end
             end
             if (proc_active && proc_bank == 1'(bank)) begin
-              lanes_read_q[bank] <= lanes_read_q[bank] + ($clog2(LANES+1))'(job_read_done[0])
-                  + ($clog2(LANES+1))'(job_read_done[1]);
+              lanes_read_q[bank] <= lanes_read_q[bank] + READS_W'(job_read_done[0])
+                  + READS_W'(job_read_done[1]);
             end
           end
         end
