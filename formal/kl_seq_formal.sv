@@ -14,8 +14,8 @@ module kl_seq_formal
     input logic               rst_n,
     input logic               open,
     input logic               close,
-    input logic [BANKS-1:0]   pipe_busy,
-    input logic [BANKS-1:0]   ingest_busy,
+    input logic [  BANKS-1:0] pipe_busy,
+    input logic [  BANKS-1:0] ingest_busy,
     input logic [ENGINES-1:0] job_ready,
     input logic [ENGINES-1:0] read_done,
     input logic               format_go,
@@ -29,14 +29,15 @@ module kl_seq_formal
   localparam int RECORD_W = $clog2(FRAME_RECORDS);
   localparam int PTR_W = $clog2(TOKEN_DEPTH);
 
-  // Dropped frames in one run. The counts of a run are as wide as the frame number and wrap at
-  // 65,536 frames, and short runs keep the queue arithmetic easy for the solver.
-  localparam int RUN_LIMIT = 15;
+  // Dropped frames in one run. The counts of a run wrap at 65,536 frames like the frame number.
+  // Three runs of this length and two bank frames stay below that, so the frame numbers along the
+  // queue cannot wrap, which the induction needs.
+  localparam int RUN_LIMIT = 16383;
 
   // Cycles from the conditions of a bank step to its new state, the bound in the specification
   localparam int STEP_CYCLES = 1;
 
-  logic                                 started = 1'b0;
+  logic started = 1'b0;
 
   // Sequencer ports
   kl_ctrl_if u_ctrl_if ();
@@ -48,67 +49,67 @@ module kl_seq_formal
   kl_token_if u_token_if ();
   kl_stat_if u_stat_if ();
 
-  logic                                 open_with_bank;
-  logic             [    ENGINES-1:0]   job_valid;
-  logic             [    ENGINES-1:0]   job_take;
-  logic             [    ENGINES-1:0]   job_bank;
-  logic             [    ENGINES-1:0][LANE_W-1:0] job_pixel;
-  kl_token_t                            head;
-  logic                                 head_bank;
-  logic                                 head_run;
+  logic                                         open_with_bank;
+  logic      [    ENGINES-1:0]                  job_valid;
+  logic      [    ENGINES-1:0]                  job_take;
+  logic      [    ENGINES-1:0]                  job_bank;
+  logic      [    ENGINES-1:0][     LANE_W-1:0] job_pixel;
+  kl_token_t                                    head;
+  logic                                         head_bank;
+  logic                                         head_run;
 
   // Formatter
-  logic                                 writing_q;
-  logic                                 writing_bank_q;
-  logic             [   RECORD_W-1:0]   record_q;
-  logic                                 frame_end;
-  logic                                 between;
-  logic                                 run_pending;
-  logic                                 run_done;
-  logic                                 bank_ready;
-  logic                                 format_take;
-  logic                                 format_pop;
-  logic                                 bank_start;
-  logic                                 report;
-  logic             [    FRAME_W-1:0]   report_frame;
+  logic                                         writing_q;
+  logic                                         writing_bank_q;
+  logic      [   RECORD_W-1:0]                  record_q;
+  logic                                         frame_end;
+  logic                                         between;
+  logic                                         run_pending;
+  logic                                         run_done;
+  logic                                         bank_ready;
+  logic                                         format_take;
+  logic                                         format_pop;
+  logic                                         bank_start;
+  logic                                         report;
+  logic      [    FRAME_W-1:0]                  report_frame;
 
   // Our account of frames and banks
-  logic             [    FRAME_W-1:0]   opened_q;
-  logic             [    FRAME_W-1:0]   reported_q;
-  logic                                 frame_open_q;
-  logic                                 open_has_bank_q;
-  logic                                 open_bank_q;
-  logic             [      BANKS-1:0]   held_q;
-  logic             [      BANKS-1:0]   closed_q;
-  logic             [      BANKS-1:0]   drain_seen_q;
-  logic             [      BANKS-1:0]   popped_q;
-  logic             [      BANKS-1:0]   used_q;
-  logic             [    FRAME_W-1:0]   bank_frame_q        [BANKS];
-  logic             [      LANES-1:0]   lanes_taken_q       [BANKS];
-  logic             [    READS_W-1:0]   lanes_read_q        [BANKS];
-  logic                                 older_q;
-  logic             [    ENGINES-1:0][JOB_COUNT_W-1:0] jobs_q;
-  logic             [    ENGINES-1:0][JOB_COUNT_W-1:0] reads_q;
-  logic             [      BANKS-1:0]   draining;
-  logic             [      BANKS-1:0]   complete;
-  logic             [      BANKS-1:0]   start_due;
-  logic             [STEP_CYCLES-1:0]   complete_line       [BANKS];
-  logic             [STEP_CYCLES-1:0]   start_due_line      [BANKS];
-  logic             [      BANKS-1:0]   complete_q;
-  logic             [      BANKS-1:0]   start_due_q;
-  logic             [      LANES-1:0]   lanes_expected;
+  logic      [    FRAME_W-1:0]                  opened_q;
+  logic      [    FRAME_W-1:0]                  reported_q;
+  logic                                         frame_open_q;
+  logic                                         open_has_bank_q;
+  logic                                         open_bank_q;
+  logic      [      BANKS-1:0]                  held_q;
+  logic      [      BANKS-1:0]                  closed_q;
+  logic      [      BANKS-1:0]                  drain_seen_q;
+  logic      [      BANKS-1:0]                  popped_q;
+  logic      [      BANKS-1:0]                  used_q;
+  logic      [    FRAME_W-1:0]                  bank_frame_q    [      BANKS];
+  logic      [      LANES-1:0]                  lanes_taken_q   [      BANKS];
+  logic      [    READS_W-1:0]                  lanes_read_q    [      BANKS];
+  logic                                         older_q;
+  logic      [    ENGINES-1:0][JOB_COUNT_W-1:0] jobs_q;
+  logic      [    ENGINES-1:0][JOB_COUNT_W-1:0] reads_q;
+  logic      [      BANKS-1:0]                  draining;
+  logic      [      BANKS-1:0]                  complete;
+  logic      [      BANKS-1:0]                  start_due;
+  logic      [STEP_CYCLES-1:0]                  complete_line   [      BANKS];
+  logic      [STEP_CYCLES-1:0]                  start_due_line  [      BANKS];
+  logic      [      BANKS-1:0]                  complete_q;
+  logic      [      BANKS-1:0]                  start_due_q;
+  logic      [      LANES-1:0]                  lanes_expected;
 
   // Sequencer state
-  logic             [            1:0]   bank_state          [BANKS];
-  kl_token_t                            entry               [TOKEN_DEPTH];
-  logic             [      PTR_W-1:0]   head_ptr;
-  logic             [      PTR_W-1:0]   write_ptr;
-  logic             [  TOKEN_DEPTH:0]   count;
-  logic             [      PTR_W-1:0]   place               [TOKEN_DEPTH];
-  logic             [  TOKEN_DEPTH-1:0] live;
-  logic             [  TOKEN_DEPTH-1:0] tail;
-  logic             [    FRAME_W-1:0]   next_frame          [TOKEN_DEPTH];
-  logic             [            2:0]   bank_tokens         [BANKS];
+  logic      [            1:0]                  bank_state      [      BANKS];
+  kl_token_t                                    entry           [TOKEN_DEPTH];
+  logic      [      PTR_W-1:0]                  head_ptr;
+  logic      [      PTR_W-1:0]                  write_ptr;
+  logic      [  TOKEN_DEPTH:0]                  count;
+  logic      [      PTR_W-1:0]                  place           [TOKEN_DEPTH];
+  logic      [TOKEN_DEPTH-1:0]                  live;
+  logic      [TOKEN_DEPTH-1:0]                  tail;
+  logic      [    FRAME_W-1:0]                  next_frame      [TOKEN_DEPTH];
+  logic      [            2:0]                  bank_tokens     [      BANKS];
 
   kl_frame_seq u_dut (
       .clk  (clk),
@@ -167,9 +168,9 @@ module kl_seq_formal
     assign entry[index] = u_dut.u_token_queue.entry_q[index];
   end
 
-  assign head_ptr  = u_dut.u_token_queue.head_ptr_q;
+  assign head_ptr = u_dut.u_token_queue.head_ptr_q;
   assign write_ptr = u_dut.u_token_queue.write_ptr_q;
-  assign count     = u_dut.u_token_queue.count_q;
+  assign count = u_dut.u_token_queue.count_q;
 
   // Formatter, acting between frames as the record formatter does
   assign frame_end = writing_q && record_write && (record_q == RECORD_W'(FRAME_RECORDS - 1));
@@ -265,14 +266,14 @@ module kl_seq_formal
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        held_q[bank]        <= 1'b0;
-        closed_q[bank]      <= 1'b0;
-        drain_seen_q[bank]  <= 1'b0;
-        popped_q[bank]      <= 1'b0;
-        used_q[bank]        <= 1'b0;
-        bank_frame_q[bank]  <= '0;
-        lanes_taken_q[bank] <= '0;
-        lanes_read_q[bank]  <= '0;
+        held_q[bank]         <= 1'b0;
+        closed_q[bank]       <= 1'b0;
+        drain_seen_q[bank]   <= 1'b0;
+        popped_q[bank]       <= 1'b0;
+        used_q[bank]         <= 1'b0;
+        bank_frame_q[bank]   <= '0;
+        lanes_taken_q[bank]  <= '0;
+        lanes_read_q[bank]   <= '0;
         complete_line[bank]  <= '0;
         start_due_line[bank] <= '0;
       end else begin
@@ -353,7 +354,7 @@ module kl_seq_formal
   always_comb begin
     for (int index = 0; index < TOKEN_DEPTH; index++) begin
       place[index] = PTR_W'(index) - head_ptr;
-      live[index] = count > (TOKEN_DEPTH + 1)'(place[index]);
+      live[index]  = count > (TOKEN_DEPTH + 1)'(place[index]);
     end
     for (int index = 0; index < TOKEN_DEPTH; index++) begin
       tail[index] = live[index] && !live[(index+1)%TOKEN_DEPTH];
@@ -372,8 +373,7 @@ module kl_seq_formal
   end
 
   // Lanes a draining bank has handed out, from the jobs each engine has taken
-  function automatic logic [LANES-1:0] lanes_of(
-      input logic [ENGINES-1:0][JOB_COUNT_W-1:0] jobs);
+  function automatic logic [LANES-1:0] lanes_of(input logic [ENGINES-1:0][JOB_COUNT_W-1:0] jobs);
     logic [LANES-1:0] lanes;
     lanes = '0;
     for (int engine = 0; engine < ENGINES; engine++) begin
