@@ -9,13 +9,18 @@ interface specification alone and compares every record field, every drained his
 snapshot beat and every per-lane drop count exactly. It also reports the range error of hard targets
 against a floating-point pile-up corrected ranging and the cycles from each frame's last shot to its
 last record, which ``make test`` turns into failures above 0.1 bin RMS and 34,000 cycles. The tests
-themselves read registers and record fields that they can predict from the ports.
+themselves read registers and record fields that they can predict from the ports. Three constrained-random
+tests (``stress_frames``, ``stress_overrun`` and ``stress_regs``) draw scenes, parameter writes at any
+time, shot-ID faults, ``ENABLE`` clears, long output stalls, register traffic with W1C clears and
+resets in mid-traffic from their seed, and the checker then also judges every register read they
+logged.
 
 The bound checkers in ``rtl/chk`` hold the concurrent assertions on handshakes, FIFOs, bank states,
 the token queue and the keep guard, and they run in every simulation. The unit testbenches in
 ``dv/unit`` check the accumulator, Coates pipeline, echo finder, weather classifier, ingest unit and
 register file against models of their own, written from the specification. The proofs in ``formal``
-cover the accumulator at 2 lanes and 16 bins.
+cover the accumulator at 2 lanes and 16 bins, and the frame sequencer with its token queue against an
+abstract formatter.
 
 A top-level test is run as ``make top-NAME.SEED`` on seeds 1 and 2, and as ``make top-min-NAME.SEED``
 in the minimal build where the table says so. ``weather`` runs on the weather seeds and feeds
@@ -26,7 +31,7 @@ Cover points
 
 Cover points are ``cover property`` statements in the bound modules ``rtl/chk/kl_*_cov.sv``. Each is
 named by its label, which is the name used in the tables below. ``make coverage`` counts them with
-Verilator over every top-level run of both builds, every unit testbench except the echo finder's,
+Verilator over every top-level run of both builds, every unit testbench,
 and the ingest testbench's backpressure run. It fails when a point named in this plan is not hit or
 has no data, and when a checker declares a point that the plan does not name. The script takes the
 names from this file, so the tables are the list of points. A point that no test can reach must be
@@ -131,10 +136,15 @@ Shots and frames
      - ``token_five``, ``overrun_release``
      - ``c_run_while_draining``
    * - Frame token queue at its bound of five tokens
-     - ``token_five``
+     - ``token_five``, proof ``seq_cover``
      - ``c_token_depth_max``
-   * - Every frame gives exactly 16 records, dropped frames included
-     - every top-level run
+   * - Every frame gives exactly 16 records, dropped frames included, and frames are reported in
+       the order they opened
+     - every top-level run, proof ``seq_prove``
+     -
+   * - A bank opens again only after it has been read, cleared and freed, and each bank step takes
+       one cycle once its condition holds
+     - proof ``seq_prove``, sequencer checker in every top-level run
      -
 
 Processing
@@ -258,5 +268,4 @@ What is not covered
 No directed test aims at a bank freed in the same cycle as a frame opens, or at a frame span
 saturating at 4,095, and no cover point counts either. Only the default and the minimal build are
 simulated, so a build that leaves out just one of pile-up correction, weather confirmation and the
-snapshot port is not run. The echo finder's unit testbench is left out of ``make coverage`` (see the
-coverage notes in ``dv/cov``), so its stimulus adds nothing to the counts above.
+snapshot port is not run.
