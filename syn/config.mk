@@ -18,6 +18,7 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro)
 export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)macro_pin_tracks.tcl
 
 # Floorplan and placement
 export CORE_UTILIZATION       = 25
