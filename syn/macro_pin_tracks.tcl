@@ -1,4 +1,4 @@
-# Macro pins beside a track edge
+# Macro pin edges on tracks
 # The register-file and SRAM macros have their signal pins on M4 along one edge, 0.024 um deep, and
 # the M4 supply rails end 0.048 um inside that edge. Where a track of the layer above crosses a pin
 # or lies just inside the edge, the router drops its access via there, and the via's M4 enclosure
