@@ -249,9 +249,9 @@ starts the frame with a span of one. Its ID becomes the previous ID.
 Opening and closing a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A frame opens at a strobe while ``CTRL.ENABLE`` is set, ``INIT_DONE`` is high and no frame is open. It
-takes the shadow registers as written by APB writes at earlier edges, and keeps that parameter set for
-its whole life.
+A frame opens at a strobe while ``CTRL.ENABLE`` is set, ``INIT_DONE`` is high and no frame is open, unless
+a long overrun holds it back (see Frame tokens). It takes the shadow registers as written by APB writes at
+earlier edges, and keeps that parameter set for its whole life.
 
 A strobe that arrives while a frame is open is handled in this order:
 
@@ -312,6 +312,17 @@ Frames are reported in the order they opened. The frame sequencer keeps a queue 
 formatter. A token is a bank frame, or a run of consecutive dropped frames. A dropped frame joins the run
 at the tail of the queue if there is one, and starts a new run otherwise. A run ends when a bank frame
 opens after it.
+
+A run holds at most 65,535 frames (``RUN_MAX``), because its frame counts are 16 bits wide like the frame
+number. When a strobe would open a frame in a cycle where no bank is FREE and the run at the tail of the
+queue already holds ``RUN_MAX`` frames, it opens no frame. This takes a record stream stalled for about
+10 s at 64 shots per frame, and far less with one-shot frames. The strobe still closes an open frame as
+usual, and its ID becomes the previous ID, but it belongs to no frame. Like every strobe that opens no
+frame, it is not compared, so it sets no flag and adds to no shot counter, and it counts in neither
+``FRAME_COUNT`` nor ``OVERRUN_COUNT``. Events from its edge on are dropped as out of window, as between
+frames, and their drops are counted in the next frame to open. That frame is opened by the first strobe
+after a bank becomes FREE, so it is a bank frame and ends the run as before. The frame numbers have no gap,
+and every frame that opened still gets its 16 records.
 
 The formatter takes tokens from the head. For a bank frame it waits for the classifier and writes the 16
 records. For a run it writes 16 flagged records for each frame of the run that has closed, without waiting
@@ -801,6 +812,8 @@ Where requests meet
      - cannot meet: a bank drains only when none of its events is in flight
    * - bank freed and frame opening in one cycle
      - the frame is dropped unless the other bank is free
+   * - strobe while no bank is FREE and the tail run holds ``RUN_MAX`` frames
+     - no frame opens, and the strobe's events are dropped as out of window
    * - W1C and a new interrupt event in one cycle
      - the bit stays set
    * - ``STAT_CLEAR`` and a counter increment in one cycle
