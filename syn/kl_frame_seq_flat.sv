@@ -8,6 +8,7 @@ module kl_frame_seq_flat
     input  kl_param_t                                  ctrl_shadow,
     output logic                                       frame_free_valid,
     output logic                                       frame_free_bank,
+    output logic                                       frame_open_allowed,
     input  logic                                       frame_open,
     input  kl_param_t                                  frame_open_param,
     input  logic                                       frame_open_first,
@@ -95,6 +96,7 @@ module kl_frame_seq_flat
   // Outputs
   assign frame_free_valid       = u_frame_if.free_valid;
   assign frame_free_bank        = u_frame_if.free_bank;
+  assign frame_open_allowed     = u_frame_if.open_allowed;
   assign proc_active            = u_proc_if.active;
   assign proc_start             = u_proc_if.start;
   assign proc_bank              = u_proc_if.bank;

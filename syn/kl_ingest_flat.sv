@@ -18,6 +18,7 @@ module kl_ingest_flat
     input  logic                                       evt_init_done,
     input  logic                                       frame_free_valid,
     input  logic                                       frame_free_bank,
+    input  logic                                       frame_open_allowed,
     output logic                                       frame_open,
     output kl_param_t                                  frame_open_param,
     output logic                                       frame_open_first,
@@ -42,33 +43,34 @@ module kl_ingest_flat
   kl_stat_if u_stat_if ();
 
   // Inputs
-  assign u_ctrl_if.enable      = ctrl_enable;
-  assign u_ctrl_if.shadow      = ctrl_shadow;
-  assign u_evt_if.ready        = evt_ready;
-  assign u_evt_if.init_done    = evt_init_done;
-  assign u_frame_if.free_valid = frame_free_valid;
-  assign u_frame_if.free_bank  = frame_free_bank;
+  assign u_ctrl_if.enable        = ctrl_enable;
+  assign u_ctrl_if.shadow        = ctrl_shadow;
+  assign u_evt_if.ready          = evt_ready;
+  assign u_evt_if.init_done      = evt_init_done;
+  assign u_frame_if.free_valid   = frame_free_valid;
+  assign u_frame_if.free_bank    = frame_free_bank;
+  assign u_frame_if.open_allowed = frame_open_allowed;
 
   // Outputs
-  assign evt_valid             = u_evt_if.valid;
-  assign evt_bin               = u_evt_if.bin;
-  assign evt_bank              = u_evt_if.bank;
-  assign frame_open            = u_frame_if.open;
-  assign frame_open_param      = u_frame_if.open_param;
-  assign frame_open_first      = u_frame_if.open_first;
-  assign frame_close           = u_frame_if.close;
-  assign frame_close_span      = u_frame_if.close_span;
-  assign frame_close_flags     = u_frame_if.close_flags;
-  assign frame_close_drops     = u_frame_if.close_drops;
-  assign frame_close_hot       = u_frame_if.close_hot;
-  assign frame_frame_open      = u_frame_if.frame_open;
-  assign frame_ingest_busy     = u_frame_if.ingest_busy;
-  assign stat_drop_valid       = u_stat_if.drop_valid;
-  assign stat_drop_reason      = u_stat_if.drop_reason;
-  assign stat_hot_set          = u_stat_if.hot_set;
-  assign stat_missing_add      = u_stat_if.missing_add;
-  assign stat_dup_shot         = u_stat_if.dup_shot;
-  assign stat_id_error         = u_stat_if.id_error;
+  assign evt_valid               = u_evt_if.valid;
+  assign evt_bin                 = u_evt_if.bin;
+  assign evt_bank                = u_evt_if.bank;
+  assign frame_open              = u_frame_if.open;
+  assign frame_open_param        = u_frame_if.open_param;
+  assign frame_open_first        = u_frame_if.open_first;
+  assign frame_close             = u_frame_if.close;
+  assign frame_close_span        = u_frame_if.close_span;
+  assign frame_close_flags       = u_frame_if.close_flags;
+  assign frame_close_drops       = u_frame_if.close_drops;
+  assign frame_close_hot         = u_frame_if.close_hot;
+  assign frame_frame_open        = u_frame_if.frame_open;
+  assign frame_ingest_busy       = u_frame_if.ingest_busy;
+  assign stat_drop_valid         = u_stat_if.drop_valid;
+  assign stat_drop_reason        = u_stat_if.drop_reason;
+  assign stat_hot_set            = u_stat_if.hot_set;
+  assign stat_missing_add        = u_stat_if.missing_add;
+  assign stat_dup_shot           = u_stat_if.dup_shot;
+  assign stat_id_error           = u_stat_if.id_error;
 
   kl_ingest u_ingest (
       .clk        (clk),

@@ -30,6 +30,7 @@ package kl_pkg;
   localparam int HOT_W = 16;
   localparam int TOKEN_DEPTH = 8;
   localparam int TOKEN_BOUND = 5;
+  localparam int RUN_MAX_DEFAULT = 2 ** FRAME_W - 1;
   localparam int STAT_W = 12;
   localparam logic [STAT_W-1:0] STAT_MAX = '1;
 

@@ -6,7 +6,9 @@
 // all 16 lanes are read and cleared and the formatter has popped its token.
 module kl_frame_seq
   import kl_pkg::*;
-(
+#(
+    parameter int RUN_MAX = RUN_MAX_DEFAULT
+) (
     input logic           clk,
     input logic           rst_n,
           kl_ctrl_if.use_ ctrl,
@@ -67,6 +69,7 @@ module kl_frame_seq
   logic           [   SLOT_W-1:0] run_new_slot;
   logic           [   SLOT_W-1:0] run_next_head_slot;
   logic                           run_started;
+  logic                           tail_full_next;
   logic                           run_consumed;
   logic                           run_retired;
   lane_drops_t                    run_drops_sum;
@@ -97,6 +100,10 @@ module kl_frame_seq
   // Opens and closes
   assign frame.free_valid = (bank_state_q[0] == BANK_FREE) || (bank_state_q[1] == BANK_FREE);
   assign frame.free_bank = bank_state_q[0] != BANK_FREE;
+
+  // The tracker decides an open one cycle before it reaches us, so open_allowed looks at the next
+  // cycle: a bank FREE now or released now, or room in the tail run after the open arriving now.
+  assign frame.open_allowed = frame.free_valid || drain_release || !tail_full_next;
 
   assign open_with_bank = frame.open && frame.free_valid;
   assign open_dropped = frame.open && !frame.free_valid;
@@ -271,20 +278,23 @@ module kl_frame_seq
   assign job1.last  = job_index_q[1] == JOB_W'(JOBS_PER_ENGINE - 1);
 
   // Token queue
-  kl_token_queue u_token_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .open_bank    (open_with_bank),
-      .open_dropped (open_dropped),
-      .open_bank_id (frame.free_bank),
-      .open_frame   (frame_number_q),
-      .close_dropped(close_dropped),
-      .take         (token.run_take),
-      .pop          (token.pop),
-      .run_started  (run_started),
-      .head_valid   (head_valid),
-      .head         (head),
-      .count        (token_count)
+  kl_token_queue #(
+      .RUN_MAX(RUN_MAX)
+  ) u_token_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .open_bank     (open_with_bank),
+      .open_dropped  (open_dropped),
+      .open_bank_id  (frame.free_bank),
+      .open_frame    (frame_number_q),
+      .close_dropped (close_dropped),
+      .take          (token.run_take),
+      .pop           (token.pop),
+      .run_started   (run_started),
+      .tail_full_next(tail_full_next),
+      .head_valid    (head_valid),
+      .head          (head),
+      .count         (token_count)
   );
 
   assign token.head_valid = head_valid;

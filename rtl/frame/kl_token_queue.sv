@@ -3,10 +3,14 @@
 // either joins the open run at the tail or starts a new run. A bank frame that opens behind a run
 // ends that run. Closes of dropped frames always land on the tail run, because the closing frame is
 // the newest one and a bank token can only be pushed at the same strobe or later. The formatter
-// counts written frames of the head run with take and retires the head with pop.
+// counts written frames of the head run with take and retires the head with pop. The tracker keeps
+// a run at RUN_MAX frames or fewer, and tail_full_next tells it that the tail run will be full in
+// the next cycle, counting the open presented now.
 module kl_token_queue
   import kl_pkg::*;
-(
+#(
+    parameter int RUN_MAX = RUN_MAX_DEFAULT
+) (
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      open_bank,
@@ -17,6 +21,7 @@ module kl_token_queue
     input  logic                      take,
     input  logic                      pop,
     output logic                      run_started,
+    output logic                      tail_full_next,
     output logic                      head_valid,
     output kl_token_t                 head,
     output logic      [TOKEN_DEPTH:0] count
@@ -42,6 +47,8 @@ module kl_token_queue
   logic           [  FRAME_W-1:0] tail_opened_next;
   logic           [  FRAME_W-1:0] tail_closed_next;
   logic           [  FRAME_W-1:0] head_emitted_next;
+  logic                           tail_full;
+  logic                           tail_near_full;
 
   // Tail and head
   assign tail_ptr = write_ptr_q - 1'b1;
@@ -60,8 +67,24 @@ module kl_token_queue
   assign end_run = open_bank && tail_open_run;
   assign push = open_bank || run_started;
 
-  assign tail_opened_next = tail_opened + 1'b1;
-  assign tail_closed_next = tail_closed + 1'b1;
+  // Run limit, one cycle ahead. A bank open ends the tail run, and a new run starts with one frame.
+  assign tail_full = tail_open_run && (tail_opened >= FRAME_W'(RUN_MAX));
+  assign tail_near_full = tail_open_run && (tail_opened >= FRAME_W'(RUN_MAX - 1));
+
+  always_comb begin
+    if (open_bank) begin
+      tail_full_next = 1'b0;
+    end else if (join_run) begin
+      tail_full_next = tail_near_full;
+    end else if (run_started) begin
+      tail_full_next = RUN_MAX == 1;
+    end else begin
+      tail_full_next = tail_full;
+    end
+  end
+
+  assign tail_opened_next  = tail_opened + 1'b1;
+  assign tail_closed_next  = tail_closed + 1'b1;
   assign head_emitted_next = head.run_emitted + 1'b1;
 
   always_comb begin
@@ -104,6 +127,11 @@ module kl_token_queue
         end
       end
     end
+  end
+
+  // The run counts must hold the limit without wrapping
+  if (RUN_MAX < 1 || RUN_MAX > 2 ** FRAME_W - 1) begin : g_run_max_range
+    $error("RUN_MAX %0d outside 1 to %0d", RUN_MAX, 2 ** FRAME_W - 1);
   end
 
   // Pointers and count

@@ -58,6 +58,7 @@ module kl_ingest
       .shadow_skip_max       (ctrl.shadow.skip_max),
       .free_valid            (frame.free_valid),
       .free_bank             (frame.free_bank),
+      .open_allowed          (frame.open_allowed),
       .frame_open            (frame_open),
       .open_pulse            (open_pulse),
       .close_pulse           (close_pulse),

@@ -21,6 +21,7 @@ module kl_shot_track
     input  logic           [          7:0] shadow_skip_max,
     input  logic                           free_valid,
     input  logic                           free_bank,
+    input  logic                           open_allowed,
     output logic                           frame_open,
     output logic                           open_pulse,
     output logic                           close_pulse,
@@ -161,7 +162,8 @@ module kl_shot_track
   assign compared = strobe_q & still_open;
   assign shot_close = compared & (span_skip >= SPAN_W'(param_q.shots_per_frame));
   assign shot_count = compared & ~shot_close;
-  assign open_new = strobe_q & enable_q & init_done_q & (~still_open | shot_close);
+  // Behind a full dropped run with no bank free the strobe opens nothing and only closes
+  assign open_new = strobe_q & enable_q & init_done_q & open_allowed & (~still_open | shot_close);
   assign closing = expired | disabled | shot_close;
   assign final_span = shot_close ? span_skip : span_q;
 

@@ -28,12 +28,13 @@ module tb_kl_ingest;
   kl_frame_if u_frame_if ();
   kl_stat_if u_stat_if ();
 
-  assign u_ctrl_if.enable      = enable;
-  assign u_ctrl_if.shadow      = shadow;
-  assign u_evt_if.ready        = ready;
-  assign u_evt_if.init_done    = init_done;
-  assign u_frame_if.free_valid = free_valid;
-  assign u_frame_if.free_bank  = free_bank;
+  assign u_ctrl_if.enable        = enable;
+  assign u_ctrl_if.shadow        = shadow;
+  assign u_evt_if.ready          = ready;
+  assign u_evt_if.init_done      = init_done;
+  assign u_frame_if.free_valid   = free_valid;
+  assign u_frame_if.free_bank    = free_bank;
+  assign u_frame_if.open_allowed = 1'b1;
 
   kl_ingest u_dut (
       .clk        (clk),
