@@ -1,6 +1,7 @@
 // Frame sequencer and record formatter checker binding
 bind kl_frame_seq kl_seqrec_chk #(
-    .UNIT(0)
+    .UNIT   (0),
+    .RUN_MAX(RUN_MAX)
 ) u_kl_seqrec_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -9,6 +10,9 @@ bind kl_frame_seq kl_seqrec_chk #(
     .frame_close      (frame.close),
     .free_valid       (frame.free_valid),
     .free_bank        (frame.free_bank),
+    .open_allowed     (frame.open_allowed),
+    .tail_open_run    (u_token_queue.tail_open_run),
+    .tail_opened      (u_token_queue.tail_opened),
     .frame_number     (frame_number_q),
     .pipe_busy        (evt.pipe_busy),
     .ingest_busy      (frame.ingest_busy),
@@ -62,6 +66,9 @@ bind kl_record kl_seqrec_chk #(
     .frame_close      (1'b0),
     .free_valid       (1'b0),
     .free_bank        (1'b0),
+    .open_allowed     (1'b0),
+    .tail_open_run    (1'b0),
+    .tail_opened      ('0),
     .frame_number     ('0),
     .pipe_busy        ('0),
     .ingest_busy      ('0),

@@ -4,7 +4,8 @@
 module kl_seqrec_chk
   import kl_pkg::*;
 #(
-    parameter int UNIT = 0
+    parameter int UNIT    = 0,
+    parameter int RUN_MAX = RUN_MAX_DEFAULT
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -14,6 +15,9 @@ module kl_seqrec_chk
     input logic                                      frame_close,
     input logic                                      free_valid,
     input logic                                      free_bank,
+    input logic                                      open_allowed,
+    input logic                                      tail_open_run,
+    input logic          [  FRAME_W-1:0]             tail_opened,
     input logic          [  FRAME_W-1:0]             frame_number,
     input logic          [    BANKS-1:0]             pipe_busy,
     input logic          [    BANKS-1:0]             ingest_busy,
@@ -147,6 +151,17 @@ module kl_seqrec_chk
         |-> head.run_opened == head.run_closed);
     a_close_open_frame :
     assert property (frame_close && !open_has_bank |-> head_valid);
+
+    // Run limit. The tracker decides an open one cycle before it arrives here.
+    a_run_max :
+    assert property (tail_open_run |-> tail_opened <= FRAME_W'(RUN_MAX));
+    a_head_run_max :
+    assert property (head_valid && head.kind == TOKEN_RUN |-> head.run_opened <= FRAME_W'(RUN_MAX));
+    a_open_behind_full_run :
+    assert property (frame_open && !free_valid && tail_open_run
+        |-> tail_opened < FRAME_W'(RUN_MAX));
+    a_open_allowed :
+    assert property (frame_open |-> $past(open_allowed));
 
     // Runs queued at one time
     always_ff @(posedge clk) begin
