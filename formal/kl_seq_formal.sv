@@ -1,18 +1,20 @@
 // Formal harness of the frame sequencer and its token queue. The formatter is abstract: it takes
 // tokens from the head as the interface specification describes, writes a frame's records at any
-// pace and pops a bank frame's token with its last record. We keep our own account of frames,
+// pace and pops a bank frame's token with its last record. The tracker opens a frame one cycle
+// after a strobe, and only if open_allowed was high then. We keep our own account of frames,
 // banks, jobs and reads, and check the sequencer against it: frames are reported once each and in
-// the order they opened, a bank is opened again only after it was read, cleared and popped, and
-// the bank steps take one cycle each.
+// the order they opened, a run never holds more than RUN_MAX frames, a bank is opened again only
+// after it was read, cleared and popped, and the bank steps take one cycle each.
 module kl_seq_formal
   import kl_pkg::*;
 #(
     parameter int FRAME_RECORDS = LANES,
-    parameter bit INVARIANTS    = 1'b1
+    parameter bit INVARIANTS    = 1'b1,
+    parameter int RUN_MAX       = 3
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic               open,
+    input logic               strobe,
     input logic               close,
     input logic [  BANKS-1:0] pipe_busy,
     input logic [  BANKS-1:0] ingest_busy,
@@ -29,10 +31,14 @@ module kl_seq_formal
   localparam int RECORD_W = $clog2(FRAME_RECORDS);
   localparam int PTR_W = $clog2(TOKEN_DEPTH);
 
-  // Dropped frames in one run. The counts of a run wrap at 65,536 frames like the frame number.
-  // Three runs of this length and two bank frames stay below that, so the frame numbers along the
-  // queue cannot wrap, which the induction needs.
-  localparam int RUN_LIMIT = 16383;
+  // Our frame counts are 16 bits like the frame number, so the frames waiting in the queue must
+  // stay below 65,536 for the account to tell them apart. Three runs and two bank frames do at a
+  // small RUN_MAX.
+  localparam int QUEUED_FRAMES_MAX = 3 * RUN_MAX + BANKS;
+
+  if (QUEUED_FRAMES_MAX >= 2 ** FRAME_W) begin : g_run_max_too_large
+    $error("RUN_MAX %0d lets the queue hold more frames than the account can count", RUN_MAX);
+  end
 
   // Cycles from the conditions of a bank step to its new state, the bound in the specification
   localparam int STEP_CYCLES = 1;
@@ -49,6 +55,13 @@ module kl_seq_formal
   kl_token_if u_token_if ();
   kl_stat_if u_stat_if ();
 
+  logic                                         open;
+  logic                                         strobe_q;
+  logic                                         allowed_q;
+  logic                                         tail_open_run;
+  logic      [    FRAME_W-1:0]                  tail_opened;
+  logic                                         tail_full;
+  logic                                         blocked_q;
   logic                                         open_with_bank;
   logic      [    ENGINES-1:0]                  job_valid;
   logic      [    ENGINES-1:0]                  job_take;
@@ -111,7 +124,9 @@ module kl_seq_formal
   logic      [    FRAME_W-1:0]                  next_frame      [TOKEN_DEPTH];
   logic      [            2:0]                  bank_tokens     [      BANKS];
 
-  kl_frame_seq u_dut (
+  kl_frame_seq #(
+      .RUN_MAX(RUN_MAX)
+  ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
       .ctrl (u_ctrl_if),
@@ -204,10 +219,23 @@ module kl_seq_formal
   end
 
   // Environment: reset in the first cycle only, the tracker's opens and closes, and engines that
-  // report a lane read only for a job they have taken
+  // report a lane read only for a job they have taken. A strobe is one that would open a frame,
+  // and the tracker passes it on as an open in the next cycle if open_allowed was high.
   always_ff @(posedge clk) begin
     started <= 1'b1;
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobe_q  <= 1'b0;
+      allowed_q <= 1'b0;
+    end else begin
+      strobe_q  <= strobe;
+      allowed_q <= u_frame_if.open_allowed;
+    end
+  end
+
+  assign open = strobe_q && allowed_q;
 
   always_comb begin
     assume (rst_n == started);
@@ -216,9 +244,6 @@ module kl_seq_formal
     end
     if (open) begin
       assume (!frame_open_q || close);
-      if (!u_frame_if.free_valid && u_dut.u_token_queue.tail_open_run) begin
-        assume (u_dut.u_token_queue.tail_opened < FRAME_W'(RUN_LIMIT));
-      end
     end
     for (int engine = 0; engine < ENGINES; engine++) begin
       if (read_done[engine]) begin
@@ -350,6 +375,22 @@ module kl_seq_formal
     end
   end
 
+  // Tail run
+  assign tail_open_run = u_dut.u_token_queue.tail_open_run;
+  assign tail_opened = u_dut.u_token_queue.tail_opened;
+  assign tail_full = tail_open_run && (tail_opened >= FRAME_W'(RUN_MAX));
+
+  // A strobe held back by a full run, until a bank frame ends that run
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_q <= 1'b0;
+    end else if (strobe && !u_frame_if.open_allowed && tail_full) begin
+      blocked_q <= 1'b1;
+    end else if (open_with_bank) begin
+      blocked_q <= 1'b0;
+    end
+  end
+
   // Queue entries by their place from the head
   always_comb begin
     for (int index = 0; index < TOKEN_DEPTH; index++) begin
@@ -420,6 +461,21 @@ module kl_seq_formal
     end
   end
 
+  // (e) No run holds more than RUN_MAX frames, and no frame opens while the tail run is full and no
+  // bank is free
+  always_comb begin
+    if (started) begin
+      if (open && !u_frame_if.free_valid && tail_open_run) begin
+        assert (tail_opened < FRAME_W'(RUN_MAX));
+      end
+      for (int index = 0; index < TOKEN_DEPTH; index++) begin
+        if (live[index] && (entry[index].kind == TOKEN_RUN)) begin
+          assert (entry[index].run_opened <= FRAME_W'(RUN_MAX));
+        end
+      end
+    end
+  end
+
   // (c) A bank opens again only after every lane was read and cleared and its token was popped
   always_comb begin
     if (started) begin
@@ -483,6 +539,12 @@ module kl_seq_formal
         assert (u_dut.open_has_bank_q == open_has_bank_q);
         assert (u_dut.open_bank_q == open_bank_q);
         assert (PTR_W'(write_ptr - head_ptr) == PTR_W'(count));
+        if (allowed_q) begin
+          assert (u_frame_if.free_valid || !tail_full);
+        end
+        if (blocked_q) begin
+          assert (tail_full);
+        end
         if (|held_q) begin
           assert (u_dut.oldest_bank_q == older_q);
           assert (held_q[older_q]);
@@ -572,7 +634,6 @@ module kl_seq_formal
               end
             end else begin
               assert (entry[index].run_opened != '0);
-              assert (entry[index].run_opened <= FRAME_W'(RUN_LIMIT));
               assert (entry[index].run_emitted <= entry[index].run_closed);
               assert (entry[index].run_closed <= entry[index].run_opened);
               if (place[index] != '0) begin
@@ -616,8 +677,8 @@ module kl_seq_formal
   end
 
   // Reachability: the queue at its greatest depth, a run of two dropped frames written and
-  // retired, a bank taken again, a token popped before the last lane read, and both banks FULL
-  // with bank 1 the older
+  // retired, a bank taken again, a token popped before the last lane read, both banks FULL with
+  // bank 1 the older, and a strobe held back by a full run before a bank frame ends that run
   always_comb begin
     if (started) begin
       cover (count == (TOKEN_DEPTH + 1)'(TOKEN_BOUND));
@@ -625,6 +686,7 @@ module kl_seq_formal
       cover (open_with_bank && used_q[u_frame_if.free_bank]);
       cover (format_pop && head_bank && (u_dut.reads_done_q != READS_W'(LANES)));
       cover ((bank_state[0] == 2'd2) && (bank_state[1] == 2'd2) && older_q);
+      cover (blocked_q && open_with_bank && tail_full);
     end
   end
 endmodule
