@@ -153,6 +153,12 @@ either joins the run token at the tail of the queue or starts a new one. A run e
 opens behind it. The formatter writes 16 records for a bank token once the classifier delivers them, and
 16 overrun records for each closed frame of a run, without waiting for the run to end.
 
+The counts of a run are 16 bits wide, like the frame number, so a run holds at most 65,535 frames. The
+sequencer tells the shot tracker whether an open is allowed, looking one cycle ahead so that an open
+already on its way is counted. While the tail run is full and no bank is free, a strobe opens no frame,
+and its events are dropped as out of window. Without this limit a record sink stalled for about ten
+seconds at 64-shot frames would wrap the run counts and lose records.
+
 A bank is only freed when the formatter has taken the last pixel of its frame, and not when pass 1 has
 finished reading it. We hold it this long because the candidate store and the bank context (span, flags
 and drop counts) belong to the frame until its records are written, and no other bank may drain in the
@@ -278,7 +284,7 @@ total                                                                           
 
 Draining starts up to three cycles later when events of the frame are still in the accumulator at the
 close. The worst-case run (``make top-worst_time.1``, eight soft candidates in each pixel) measures
-19,953 cycles, which matches the table for the present Coates pipeline. The limit leaves room for more
+19,969 cycles, which matches the table with the present Coates pipeline of 15 stages. The limit leaves room for more
 than 1,700 cycles of C.
 
 Weather classifier
