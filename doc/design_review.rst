@@ -129,3 +129,12 @@ against the reference model unless marked as a unit test or an assertion.
        -ln(1 - h/D) over the whole range, as the specification states.
      - Coates unit test (every h in the last 1/64 of D against floating point), model self-tests,
        ``sun_pileup``
+   * - R8
+     - The record sink stalls while frames keep opening. After 65,536 dropped frames (about ten seconds
+       at 64-shot frames) the 16-bit counts of the run token wrap, and the records of those frames are
+       lost with no gap in the frame numbers.
+     - high
+     - A run holds at most 65,535 frames. While the tail run is full and no bank is free, a strobe
+       opens no frame and its events are dropped as out of window.
+     - sequencer proof at a run limit of 3 (``seq_prove``, ``seq_cover``), run-limit assertions in
+       every simulation
