@@ -22,6 +22,9 @@ TAPS = [
     ("req_word[{e}]", "u_engine{e}.u_pass1.req_word_q", 9),
 ]
 ENGINES = 2
+# Bits that the design holds constant and synthesis may remove. Engine 0 takes the even pixels and
+# its pixel register resets to zero, so bit 0 of that register never changes.
+CONSTANT_BITS = {("u_engine0.u_pass1.pixel_q", 0): 0}
 WORD_W = 48
 MACROS = {"fakeregfile_128x64": (128, "rdata_out"), "fakeram7_2048x39": (2048, "rd_out")}
 MACRO_CELL = re.compile(r"^\s*(" + "|".join(MACROS) + r")\s+\\(\S+)\s+\(")
@@ -80,11 +83,14 @@ def main():
         bits = registers.get(register, {})
         for index in range(width):
             instance = bits.get(base + index)
-            if instance is None:
-                missing.append(f"{register}[{base + index}]")
-                continue
             target = signal if width == 1 else f"{signal}[{index}]"
-            lines.append(f"assign {target} = ~u_netlist.\\{instance} .QN;")
+            constant = CONSTANT_BITS.get((register, base + index))
+            if instance is None and constant is not None:
+                lines.append(f"assign {target} = 1'b{constant};")
+            elif instance is None:
+                missing.append(f"{register}[{base + index}]")
+            else:
+                lines.append(f"assign {target} = ~u_netlist.\\{instance} .QN;")
     if missing:
         sys.exit("registers missing from the netlist: " + ", ".join(missing))
 
