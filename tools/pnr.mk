@@ -1,6 +1,7 @@
 # Layout of each unit: gatesyn, then laypnr under OpenROAD-flow-scripts ($(FLOW_HOME)) with
-# syn/config.mk, and eqcheck on each routed netlist. The Makefile lists the units in PNR_UNITS and
-# any reduced size in PNR_PARAMS_<unit> (parameter overrides) and PNR_SIZE_<unit> (its description).
+# syn/config.mk, and eqcheck on each routed netlist. The Makefile lists the units in PNR_UNITS, any
+# reduced size in PNR_PARAMS_<unit> (parameter overrides) and PNR_SIZE_<unit> (its description), and
+# a file list other than syn/units.f in PNR_FILES_<unit>.
 
 LAYPNR      ?= $(shell command -v laypnr)
 EQCHECK     ?= eqcheck
@@ -18,6 +19,7 @@ pnr_top      = kl_$(1)_flat
 pnr_work     = $(abspath $(PNR_DIR)/$(1))
 pnr_results  = $(call pnr_work,$(1))/flow/results/asap7/$(call pnr_top,$(1))/base
 pnr_size     = $(or $(PNR_SIZE_$(1)),full)
+pnr_files    = $(or $(PNR_FILES_$(1)),syn/units.f)
 
 .PHONY: pnr equiv pnr-check
 
@@ -39,7 +41,7 @@ pnr: pnr-check
 pnr-%: pnr-check
 	@rm -rf $(call pnr_work,$*)
 	@mkdir -p $(call pnr_work,$*)/synth $(call pnr_results,$*)
-	$(SYNTH) tools/synth.tcl $(call pnr_work,$*)/synth syn/units.f $(PNR_CORES) $(call pnr_top,$*) \
+	$(SYNTH) tools/synth.tcl $(call pnr_work,$*)/synth $(call pnr_files,$*) $(PNR_CORES) $(call pnr_top,$*) \
 	  $(PNR_PARAMS_$*) equiv > $(call pnr_work,$*)/synth/synth.log 2>&1 \
 	  || { tail -20 $(call pnr_work,$*)/synth/synth.log; exit 1; }
 	cp $(call pnr_work,$*)/synth/$(call pnr_top,$*).v $(call pnr_results,$*)/1_2_yosys.v

@@ -1,20 +1,37 @@
-# Synthesis of the default build at the ASAP7 slow corner, timed against syn/kl_top.sdc
+# Synthesis at the ASAP7 slow corner, timed against syn/kl_top.sdc: the default build of kl_top in
+# $(SYNTH_DIR) and the correlator kl_xcorr in $(SYNTH_DIR)/xcorr
 
 SYNTH         ?= gatesyn
 SYNTH_DIR     ?= $(or $(BUILD),build)/synth
 SYNTH_F       ?= rtl/kl_default.f
+SYNTH_XCORR_F ?= rtl/xcorr/kl_xcorr.f
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_REPORTS := results estimate cells memories design_rules paths units unit_paths
 
-.PHONY: synth
-synth:
-	@mkdir -p $(SYNTH_DIR)
-	@rm -f $(addprefix $(SYNTH_DIR)/,$(addsuffix .txt,$(SYNTH_REPORTS)))
-	$(SYNTH) tools/synth.tcl $(SYNTH_DIR) $(SYNTH_F) $(SYNTH_THREADS) > $(SYNTH_DIR)/synth.log 2>&1 \
-	  || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+# $(call synth_run,OUT_DIR,FILE_LIST,TOP,UNIT_COUNT)
+define synth_run
+	@mkdir -p $(1)
+	@rm -f $(addprefix $(1)/,$(addsuffix .txt,$(SYNTH_REPORTS)))
+	@start=$$(date +%s); \
+	$(SYNTH) tools/synth.tcl $(1) $(2) $(SYNTH_THREADS) $(3) > $(1)/synth.log 2>&1 \
+	  || { tail -20 $(1)/synth.log; exit 1; }; \
+	echo "synth $(3): $$(( $$(date +%s) - start )) s" > $(1)/time.txt
 	@for report in $(SYNTH_REPORTS); do \
-	  test -s $(SYNTH_DIR)/$$report.txt || { echo "synth: $$report.txt missing"; exit 1; }; done
-	@grep -q "^worst slack" $(SYNTH_DIR)/results.txt || { echo "synth: no slack in results.txt"; exit 1; }
-	@awk 'NR > 1 { units++; if (NF < 5) bad = 1 } END { exit bad || units != 12 }' $(SYNTH_DIR)/units.txt \
-	  || { echo "synth: units.txt incomplete"; exit 1; }
-	@grep -h "FLOW-040\|Warning" $(SYNTH_DIR)/synth.log; cat $(SYNTH_DIR)/results.txt $(SYNTH_DIR)/units.txt
+	  test -s $(1)/$$report.txt || { echo "synth $(3): $$report.txt missing"; exit 1; }; done
+	@grep -q "^worst slack" $(1)/results.txt || { echo "synth $(3): no slack in results.txt"; exit 1; }
+	@awk 'NR > 1 { units++; if (NF < 5) bad = 1 } END { exit bad || units != $(4) }' $(1)/units.txt \
+	  || { echo "synth $(3): units.txt incomplete"; exit 1; }
+	@grep -h "FLOW-040\|Warning" $(1)/synth.log; cat $(1)/results.txt $(1)/units.txt
+	@awk '/^worst slack/ { slack = $$3 } /^area/ { area = $$2 } /^cells/ { cells = $$2 } \
+	  END { printf "synth $(3): worst slack %.1f ps, area %.1f um2, %d cells\n", slack, area, cells }' \
+	  $(1)/results.txt
+endef
+
+.PHONY: synth synth-top synth-xcorr
+synth: synth-top synth-xcorr
+
+synth-top:
+	$(call synth_run,$(SYNTH_DIR),$(SYNTH_F),kl_top,12)
+
+synth-xcorr:
+	$(call synth_run,$(SYNTH_DIR)/xcorr,$(SYNTH_XCORR_F),kl_xcorr,19)

@@ -20,8 +20,14 @@ foreach word [lrange $argv 4 end] {
 }
 set platform  $env(FLOW_HOME)/platforms/asap7
 set macros    {fakeregfile_128x64 fakeram7_2048x39}
-set units     {u_ingest u_hist u_frame_seq u_engine0.u_pass1 u_engine0.u_pass2 u_engine0
-               u_engine1.u_pass1 u_engine1.u_pass2 u_engine1 u_weather u_record u_regs}
+
+# Units with a line of their own in units.txt
+set units(kl_top)   {u_ingest u_hist u_frame_seq u_engine0.u_pass1 u_engine0.u_pass2 u_engine0
+                     u_engine1.u_pass1 u_engine1.u_pass2 u_engine1 u_weather u_record u_regs}
+set units(kl_xcorr) {u_seq u_monitor u_regs}
+for {set lane 0} {$lane < 16} {incr lane} {
+  lappend units(kl_xcorr) "g_lane\\\[$lane\\\].u_lane"
+}
 
 # File lists: sources, nested -f lists and -G overrides, paths from the repository root
 proc read_file_list {path} {
@@ -85,12 +91,12 @@ report_memories > $out_dir/memories.txt
 report_check_types > $out_dir/design_rules.txt
 report_checks -path_count 10 > $out_dir/paths.txt
 
-# Worst endpoint of each unit of kl_top; an engine's own line leaves out its two passes
-if {$top eq "kl_top"} {
+# Worst endpoint of each unit of kl_top or kl_xcorr; an engine's own line leaves out its two passes
+if {[info exists units($top)]} {
   set summary [open $out_dir/units.txt w]
   puts $summary [format "%-20s %9s %9s %10s  %s" unit endpoints failing slack endpoint]
   file delete $out_dir/unit_paths.txt
-  foreach unit $units {
+  foreach unit $units($top) {
     set cells [get_cells $unit.*]
     foreach pass {u_pass1 u_pass2} {
       if {[string match u_engine? $unit]} {
@@ -114,7 +120,8 @@ if {$top eq "kl_top"} {
         }
       }
     }
-    puts $summary [format "%-20s %9d %9d %10.1f  %s" $unit $count $failing $worst $worst_pin]
+    puts $summary [format "%-20s %9d %9d %10.1f  %s" [string map {\\ {}} $unit] $count $failing \
+                     $worst $worst_pin]
     if {$count > 0} {
       report_checks -to [get_pins $worst_pin] >> $out_dir/unit_paths.txt
     }
