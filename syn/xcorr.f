@@ -1,0 +1,2 @@
+-f rtl/xcorr/kl_xcorr.f
+syn/kl_xcorr_flat.sv
