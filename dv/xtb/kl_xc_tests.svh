@@ -435,6 +435,15 @@ task automatic run_test(string name);
     "mon_window":  test_mon_window();
     "regs":        test_regs();
     "reset_mid":   test_reset_mid();
+    "span_edges":  test_span_edges();
+    "seq_corners": test_seq_corners();
+    "irq_corners": test_irq_corners();
+    "mon_pointer": test_mon_pointer();
+    "saturate_all": test_saturate_all();
+    "reset_edges": test_reset_edges();
+    "mon_bin_max": test_mon_bin_max();
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
+
+`include "kl_xc_corner_tests.svh"

@@ -1,0 +1,838 @@
+// Corner tests of the correlator, each with direct checks of what it can predict
+
+int  corner_table[CODE_ENTRIES];
+int  corner_index = 0;
+bit  corner_code = 0;
+int  corner_span = 0;
+
+// Expected lane outputs as kl_top samples them
+typedef struct {
+  longint unsigned edge_index;
+  int              lane;
+  bit              valid;
+  int              stamp;
+  bit              parity;
+} expected_out_t;
+expected_out_t expected_outs[$];
+
+function automatic void expect_out(longint unsigned edge_index, int lane, bit valid, int stamp,
+                                   bit parity);
+  expected_outs.push_back('{edge_index: edge_index, lane: lane, valid: valid, stamp: stamp,
+                            parity: parity});
+endfunction
+
+// At the falling edge before edge e the outputs hold what kl_top samples at e
+always @(negedge clk) begin
+  expected_out_t item;
+  for (int index = expected_outs.size() - 1; index >= 0; index--) begin
+    item = expected_outs[index];
+    if (item.edge_index > edge_count) continue;
+    expected_outs.delete(index);
+    if (item.edge_index < edge_count) begin
+      report_error($sformatf("output check of edge %0d planned too late", item.edge_index));
+    end else if (evt_valid[item.lane] !== item.valid) begin
+      report_error($sformatf("lane %0d at edge %0d: valid %b, expected %b", item.lane,
+                             item.edge_index, evt_valid[item.lane], item.valid));
+    end else if (item.valid && (evt_time[item.lane*TsW+:TsW] !== TsW'(item.stamp) ||
+                                evt_parity[item.lane] !== item.parity)) begin
+      report_error($sformatf("lane %0d at edge %0d: time %0d parity %b, expected %0d parity %b",
+                             item.lane, item.edge_index, evt_time[item.lane*TsW+:TsW],
+                             evt_parity[item.lane], item.stamp, item.parity));
+    end
+  end
+end
+
+function automatic int span_mask(int span);
+  return (1 << ((span > SPAN_LOG2_MAX) ? SPAN_LOG2_MAX : span)) - 1;
+endfunction
+
+function automatic int raw_limit(int span);
+  return 8 * (LISTEN_NS + span_mask(span) + 1);
+endfunction
+
+function automatic bit even_parity(int stamp);
+  return ^TsW'(stamp);
+endfunction
+
+function automatic int corner_next_delay();
+  return corner_code ? (corner_table[corner_index] & span_mask(corner_span)) : 0;
+endfunction
+
+task automatic put_entry(int entry, logic [31:0] value);
+  write_reg(12'(XC_TABLE_BASE + 4 * entry), value);
+  corner_table[entry] = int'(value[DELAY_W-1:0]);
+endtask
+
+task automatic put_ctrl(bit code_en, bit mon_en, int span, bit seq_clear, bit stat_clear);
+  logic [31:0] ctrl = ctrl_value(code_en, mon_en, span);
+  ctrl[CTRL_SEQ_CLEAR] = seq_clear;
+  ctrl[CTRL_STAT_CLEAR] = stat_clear;
+  write_reg(XC_CTRL, ctrl);
+  corner_code = code_en;
+  corner_span = span;
+  if (seq_clear) corner_index = 0;
+endtask
+
+task automatic expect_reg(logic [11:0] address, logic [31:0] mask, logic [31:0] value,
+                          string what);
+  logic [31:0] data;
+  read_reg(address, data);
+  if ((data & mask) !== (value & mask)) begin
+    report_error($sformatf("%s: %03h reads %08h, expected %08h under mask %08h", what, address,
+                           data, value, mask));
+  end
+endtask
+
+task automatic expect_port(int value, string what);
+  if (code_delay !== DELAY_W'(value)) begin
+    report_error($sformatf("%s: code delay %0d at edge %0d, expected %0d", what, code_delay,
+                           edge_count, value));
+  end
+endtask
+
+// Index and next delay on STATUS and on the port
+task automatic check_sequence(string what);
+  expect_port(corner_next_delay(), what);
+  expect_reg(XC_STATUS, 32'h0003_ffff, 32'(corner_index) | 32'(corner_next_delay()) << 8, what);
+endtask
+
+task automatic read_done(logic [11:0] address, output logic [31:0] data,
+                         output longint unsigned done_edge);
+  bit slverr;
+  apb.transfer(1'b0, address, '0, data, slverr, done_edge);
+  $fwrite(scene_fd, "xread %0d %03h %08h %0d\n", done_edge, address, data, slverr);
+endtask
+
+// Every span value with the largest delay of the span, events at 8 D - 1, 8 D, time 0, the
+// largest time and the raw limit, parity errors on early events, early drops on every lane
+task automatic test_span_edges();
+  int fwd_expected  [Lanes];
+  int early_expected[Lanes];
+  edge_limit = 64'd40_000;
+  foreach (fwd_expected[lane]) begin
+    fwd_expected[lane]   = 0;
+    early_expected[lane] = 0;
+  end
+  write_reg(XC_IRQ_ENABLE, 32'hf);
+  write_reg(XC_MON_CFG, mon_cfg_value(1, rng.below(256), rng.below(4)));
+
+  for (int step = 0; step < 32; step++) begin
+    int span = (step < 16) ? step : rng.below(16);
+    int delay = span_mask(span);
+    int limit = raw_limit(span);
+    int samples;
+    longint unsigned at;
+
+    // Entry at the index holds the span's largest delay, with the bits above the span set
+    put_entry(corner_index, (step % 2 == 0) ? 32'h3ff : (32'(rng.next()) | 32'(delay)));
+    put_ctrl(1, 1, span, 0, 0);
+    expect_reg(XC_CTRL, 32'hffff_ffff, ctrl_value(1, 1, span), "CTRL read back");
+    check_sequence($sformatf("span %0d", span));
+
+    at = edge_count + 64'(8);
+    forced_strobes.push_back(at);
+    corner_index = (corner_index + 1) % CODE_ENTRIES;
+
+    // One event per lane in the first four cycles of the shot, the kind turning with the step
+    for (int lane = 0; lane < Lanes; lane++) begin
+      longint unsigned edge_index = at + 64'(lane % 4);
+      int kind = (lane + step) % 8;
+      int stamp;
+      bit bad_parity = kind inside {4, 5};
+      case (kind)
+        0: stamp = 8 * delay;
+        1, 4: stamp = (delay > 0) ? 8 * delay - 1 : 0;
+        2, 5: stamp = 0;
+        3: stamp = TIME_MAX;
+        6: stamp = limit - 1;
+        default: stamp = limit;
+      endcase
+      tdc.push(lane, edge_index, stamp, bad_parity);
+      if (bad_parity) begin
+        expect_out(edge_index + 3, lane, 1, stamp, !even_parity(stamp));
+        fwd_expected[lane]++;
+      end else if (stamp < 8 * delay) begin
+        expect_out(edge_index + 3, lane, 0, 0, 0);
+        early_expected[lane]++;
+      end else begin
+        expect_out(edge_index + 3, lane, 1, stamp - 8 * delay,
+                   even_parity(stamp - 8 * delay));
+        fwd_expected[lane]++;
+      end
+    end
+
+    // Samples below the raw limit for the window's means
+    samples = 100 + rng.below(60);
+    for (int cycle = 0; cycle < samples; cycle++) begin
+      int lane = rng.below(Lanes);
+      int stamp = 8 * delay + rng.below(limit - 8 * delay);
+      longint unsigned edge_index = at + 64'(6 + cycle);
+      tdc.push(lane, edge_index, stamp, 1'b0);
+      expect_out(edge_index + 3, lane, 1, stamp - 8 * delay, even_parity(stamp - 8 * delay));
+      fwd_expected[lane]++;
+    end
+    while (!tdc.idle()) @(negedge clk);
+    wait_edge(edge_count + 8);
+    monitor_read();
+    read_reg(XC_MON_EXCESS, data_scratch);
+  end
+
+  // Counts of every lane, then the last window ended
+  wait_edge(edge_count + 8);
+  for (int lane = 0; lane < Lanes; lane++) begin
+    expect_reg(12'(XC_FWD_BASE + 4 * lane), 32'hffff, 32'(fwd_expected[lane]), "forwarded count");
+    expect_reg(12'(XC_EARLY_BASE + 4 * lane), 32'hffff, 32'(early_expected[lane]), "early count");
+  end
+  expect_reg(XC_SHOT_COUNT, 32'hffff, 32, "shot count");
+  forced_strobes.push_back(edge_count + 10);
+endtask
+
+// The index wrapping under strobes on consecutive edges, SEQ_CLEAR with CODE_EN changes and
+// STAT_CLEAR around a strobe's edge, and writes landing on strobes at full rate
+task automatic test_seq_corners();
+  int shots_before;
+  logic [31:0] status;
+  longint unsigned done_edge;
+  edge_limit = 64'd60_000;
+  for (int entry = 0; entry < CODE_ENTRIES; entry++) put_entry(entry, 32'(rng.next()));
+  write_reg(XC_IRQ_ENABLE, 32'hf);
+  write_reg(XC_MON_CFG, mon_cfg_value(3, 32, 8));
+  put_ctrl(1, 1, 10, 1, 0);
+  check_sequence("after SEQ_CLEAR");
+
+  // Strobes on every edge past the last entry, every lane busy, every register read
+  fill_rate = 1.0;
+  parity_rate = 0.05;
+  early_share = 0.2;
+  boundary_share = 0.3;
+  shots_before = shots_fired;
+  start_laser(1, 1);
+  read_all();
+  for (int entry = 0; entry < CODE_ENTRIES; entry += 5) begin
+    read_reg(12'(XC_TABLE_BASE + 4 * entry), data_scratch);
+  end
+  run_for(300, 0.1, 0.0);
+  laser_on = 0;
+  wait_edge(edge_count + 4);
+  corner_index = (corner_index + shots_fired - shots_before) % CODE_ENTRIES;
+  check_sequence("after the strobe burst");
+
+  // SEQ_CLEAR one edge before a strobe, at it and after it, coding switched both ways, and at
+  // the edge that counts the strobe together with STAT_CLEAR
+  fill_rate = 0.2;
+  for (int round = 0; round < 32; round++) begin
+    bit code_before = round[0];
+    bit code_after = round[1];
+    int offset = int'(round[3:2]) - 1;
+    bit stat = (offset == 2);
+    int shots = 1 + rng.below(4);
+    longint unsigned at;
+    logic [31:0] ctrl;
+    put_ctrl(code_before, 1, 10, 0, 0);
+    if (round >= 16) begin
+      for (int shot = 0; shot < shots; shot++) begin
+        forced_strobes.push_back(edge_count + 64'(3 + 2 * shot));
+      end
+      wait_edge(edge_count + 12);
+      if (code_before) read_index(corner_index);
+    end
+    at = edge_count + 64'(8 + rng.below(4));
+    forced_strobes.push_back(at);
+    ctrl = ctrl_value(code_after, 1, 10);
+    ctrl[CTRL_SEQ_CLEAR] = 1'b1;
+    ctrl[CTRL_STAT_CLEAR] = stat;
+    aim_write(at + 64'(offset), XC_CTRL, ctrl);
+    corner_code = code_after;
+    corner_index = (offset == -1 && code_after) ? 1 : 0;
+    wait_edge(at + 4);
+    check_sequence($sformatf("SEQ_CLEAR at strobe %0d, CODE_EN %0d to %0d", offset, code_before,
+                             code_after));
+    if (stat) expect_reg(XC_SHOT_COUNT, 32'hffff, 0, "STAT_CLEAR with the strobe's count");
+  end
+
+  // Table and CTRL writes landing on strobes at full rate
+  put_ctrl(1, 1, 10, 0, 0);
+  fill_rate = 0.5;
+  start_laser(1, 1);
+  wait_edge(next_strobe + 2);
+  for (int round = 0; round < 24; round++) begin
+    int shown;
+    longint unsigned at;
+    read_done(XC_STATUS, status, done_edge);
+    at = done_edge + 6;
+    // Every edge from the read on carries a strobe, so the entry shown at edge e is known
+    shown = (int'(status[7:0]) + int'(at - done_edge)) % CODE_ENTRIES;
+    case (round % 3)
+      0: begin
+        logic [31:0] value = 32'(rng.next());
+        aim_write(at, 12'(XC_TABLE_BASE + 4 * shown), value);
+        corner_table[shown] = int'(value[DELAY_W-1:0]);
+      end
+      1: begin
+        logic [31:0] value = 32'(rng.next());
+        aim_write(at, 12'(XC_TABLE_BASE + 4 * ((shown + 1) % CODE_ENTRIES)), value);
+        corner_table[(shown+1)%CODE_ENTRIES] = int'(value[DELAY_W-1:0]);
+      end
+      default: begin
+        corner_span = rng.below(16);
+        aim_write(at, XC_CTRL, ctrl_value(1, 1, corner_span));
+      end
+    endcase
+    corner_index = (shown + 1) % CODE_ENTRIES;
+    expect_port(corner_next_delay(), $sformatf("write at the strobe of edge %0d", at));
+    run_for(rng.below(20), 0.0, 0.0);
+  end
+
+  // STAT_CLEAR and SEQ_CLEAR in one write while every edge counts
+  fill_rate = 1.0;
+  repeat (4) begin
+    run_for(20 + rng.below(20), 0.2, 0.0);
+    put_ctrl(1, 1, 10, 1, 1);
+    read_all();
+  end
+  laser_on = 0;
+  wait_edge(edge_count + 4);
+endtask
+
+// W1C of every IRQ bit one edge before, at and after the edge of its own event, IRQ_ENABLE
+// changed with bits pending, configuration written around a window's end, the longest window
+task automatic test_irq_corners();
+  longint unsigned at;
+  logic [31:0] data;
+  edge_limit = 64'd40_000;
+  for (int entry = 0; entry < CODE_ENTRIES; entry++) put_entry(entry, 32'(1 + rng.below(1023)));
+  write_reg(XC_MON_CFG, mon_cfg_value(1, 0, 0));
+  put_ctrl(1, 1, 10, 1, 0);
+  at = edge_count + 6;
+  forced_strobes.push_back(at);
+  wait_edge(at + 8);
+
+  for (int round = 0; round < 36; round++) begin
+    int target = round % 3;
+    int offset = (round / 3) % 3 - 1;
+    bit flagged = rng.chance(0.5);
+    logic [3:0] set_bits = '0;
+    logic [3:0] mask;
+    logic [3:0] expected;
+    logic [3:0] enable;
+    longint unsigned meet;
+    write_reg(XC_IRQ_STATUS, 32'hf);
+    meet = edge_count + 14;
+
+    // A window ends at meet - 6 and is latched at meet, an early drop is counted at meet
+    if (target != 0) begin
+      if (flagged) begin
+        aimed_events.push_back('{edge_index: meet - 10, lane: rng.below(Lanes),
+                               stamp: rng.below(800), after_delay: 1});
+      end
+      forced_strobes.push_back(meet - 6);
+      set_bits[IRQ_WINDOW] = 1'b1;
+      set_bits[IRQ_INTERFERENCE] = flagged;
+    end
+    if (target != 1) begin
+      aimed_events.push_back('{edge_index: meet - 2, lane: rng.below(Lanes), stamp: 0,
+                             after_delay: 0});
+      set_bits[IRQ_EARLY] = 1'b1;
+    end
+    case (rng.below(3))
+      0: mask = set_bits;
+      1: mask = 4'hf;
+      default: mask = 4'(rng.below(16));
+    endcase
+    aim_write(meet + 64'(offset), XC_IRQ_STATUS, 32'(mask));
+    expected = (offset == 1) ? set_bits & ~mask : set_bits;
+    wait_edge(meet + 3);
+    expect_reg(XC_IRQ_STATUS, 32'hf, 32'(expected),
+               $sformatf("W1C %h at %0d of its events", mask, offset));
+
+    // The line follows IRQ_ENABLE at once with the bits pending
+    repeat (2) begin
+      enable = 4'(rng.below(16));
+      write_reg(XC_IRQ_ENABLE, 32'(enable));
+      if (irq !== |(expected & enable)) begin
+        report_error($sformatf("irq %b with status %h and enable %h at edge %0d", irq, expected,
+                               enable, edge_count));
+      end
+    end
+    write_reg(XC_IRQ_STATUS, 32'(expected));
+    if (irq !== 1'b0) report_error($sformatf("irq still high at edge %0d", edge_count));
+  end
+  write_reg(XC_IRQ_ENABLE, 32'hf);
+  write_reg(XC_IRQ_STATUS, 32'hf);
+
+  // MIN, WINDOW, SPAN and MON_EN written at a strobe's edge and up to three edges on. The
+  // monitor takes the strobe of edge s at s + 2 with the settings from before that edge.
+  for (int round = 0; round < 48; round++) begin
+    int kind = round % 4;
+    int offset = (round / 4) % 4;
+    int samples = (kind == 2) ? 120 + rng.below(80) : 1 + rng.below(29);
+    int minimum = (round % 2) ? 0 : 16'hffff;
+    logic [31:0] count;
+
+    // A fresh window of one shot at the old settings, or none
+    write_reg(XC_MON_CFG, mon_cfg_value(1, 0, minimum));
+    put_ctrl(1, 0, corner_span, 0, 0);
+    if (kind != 3) put_ctrl(1, 1, corner_span, 0, 0);
+    at = edge_count + 4;
+    forced_strobes.push_back(at);
+    for (int cycle = 0; cycle < samples; cycle++) begin
+      aimed_events.push_back('{edge_index: at + 64'(3 + cycle), lane: rng.below(Lanes),
+                             stamp: rng.below(800), after_delay: 1});
+    end
+    at += 64'(samples + 8);
+    forced_strobes.push_back(at);
+    case (kind)
+      0: begin
+        aim_write(at + 64'(offset), XC_MON_CFG, mon_cfg_value(1, 0, 16'hffff - minimum));
+        if (offset <= 1) minimum = 16'hffff - minimum;
+        wait_edge(at + 8);
+        expect_reg(XC_STATUS, 32'h1 << 21, 32'(minimum == 0) << 21,
+                   $sformatf("flag with MIN written at %0d of the window's end", offset));
+      end
+      1: begin
+        aim_write(at + 64'(offset), XC_MON_CFG, mon_cfg_value(2, 0, minimum));
+        wait_edge(at + 8);
+        read_reg(XC_MON_COUNT, count);
+        at = edge_count + 4;
+        forced_strobes.push_back(at);
+        wait_edge(at + 8);
+        expect_reg(XC_MON_COUNT, 32'hffff, count + ((offset <= 1) ? 0 : 1),
+                   $sformatf("windows ended with WINDOW written at %0d of the window's end",
+                             offset));
+      end
+      2: begin
+        // One event of the next edge between the raw limits of the two spans
+        int old_span = corner_span;
+        int low;
+        int high;
+        int stamp;
+        int in_force;
+        corner_span = (corner_span == 10) ? rng.below(10) : 10 + rng.below(6);
+        low = raw_limit((old_span < corner_span) ? old_span : corner_span);
+        high = raw_limit((old_span < corner_span) ? corner_span : old_span);
+        stamp = (low == high) ? low - 1 + rng.below(2) : low + rng.below(high - low);
+        in_force = (offset <= 2) ? corner_span : old_span;
+        aimed_events.push_back('{edge_index: at + 1, lane: rng.below(Lanes), stamp: stamp,
+                               after_delay: 0});
+        aim_write(at + 64'(offset), XC_CTRL, ctrl_value(1, 1, corner_span));
+        wait_edge(at + 8);
+        read_reg(XC_MON_EXCESS, data);
+        read_reg(XC_MON_RAW, data);
+        at = edge_count + 4;
+        forced_strobes.push_back(at);
+        wait_edge(at + 8);
+        expect_reg(XC_MON_RAW_TOTAL, 32'hff_ffff, 32'(stamp < raw_limit(in_force)),
+                   $sformatf("raw limit with SPAN written at %0d of the strobe", offset));
+      end
+      default: begin
+        aim_write(at + 64'(offset), XC_CTRL, ctrl_value(1, 1, corner_span));
+        wait_edge(at + 4);
+        read_reg(XC_MON_COUNT, count);
+        expect_reg(XC_STATUS, 32'h1 << 20, 32'(offset <= 1) << 20,
+                   $sformatf("window opened with MON_EN written at %0d of the strobe", offset));
+        at = edge_count + 4;
+        forced_strobes.push_back(at);
+        wait_edge(at + 8);
+        expect_reg(XC_MON_COUNT, 32'hffff, count + ((offset <= 1) ? 1 : 0),
+                   $sformatf("windows ended with MON_EN written at %0d of the strobe", offset));
+      end
+    endcase
+  end
+
+  // Both comparisons of the flag are strict: one sample gives both excesses 1
+  for (int round = 0; round < 12; round++) begin
+    int minimum = round % 2;
+    int ratio = 15 + (round / 2) % 3;
+    write_reg(XC_MON_CFG, mon_cfg_value(1, ratio, minimum));
+    put_ctrl(1, 0, corner_span, 0, 0);
+    put_ctrl(1, 1, corner_span, 0, 0);
+    at = edge_count + 4;
+    forced_strobes.push_back(at);
+    aimed_events.push_back('{edge_index: at + 3, lane: rng.below(Lanes), stamp: rng.below(800),
+                           after_delay: 1});
+    forced_strobes.push_back(at + 10);
+    wait_edge(at + 18);
+    expect_reg(XC_MON_EXCESS, 32'hffff_ffff, 32'h0001_0001, "excesses of one sample");
+    expect_reg(XC_STATUS, 32'h1 << 21, 32'(1 > minimum && 16 > ratio) << 21,
+               $sformatf("flag with MIN %0d and RATIO %0d", minimum, ratio));
+  end
+
+  // The longest window: 255 shots, one ends it, with the largest ratio
+  write_reg(XC_MON_CFG, mon_cfg_value(255, 255, 0));
+  put_ctrl(1, 0, 10, 0, 0);
+  put_ctrl(1, 1, 10, 0, 0);
+  fill_rate = 0.3;
+  early_share = 0.1;
+  read_reg(XC_MON_COUNT, data);
+  at = edge_count + 4;
+  for (int shot = 0; shot < 255; shot++) forced_strobes.push_back(at + 64'(3 * shot));
+  wait_edge(at + 64'(3 * 255 + 8));
+  expect_reg(XC_MON_COUNT, 32'hffff, data, "windows ended after 255 shots of a 255-shot window");
+  at = edge_count + 4;
+  forced_strobes.push_back(at);
+  wait_edge(at + 8);
+  expect_reg(XC_MON_COUNT, 32'hffff, data + 1, "windows ended after shot 256");
+  monitor_read();
+  read_reg(XC_MON_EXCESS, data);
+  fill_rate = 0.0;
+endtask
+
+// The round-robin pointer, followed through the bin of each window's first sample: every lane
+// its own raw bin, lanes that cannot give a sample, windows with the monitor off in between
+task automatic test_mon_pointer();
+  int pointer = 0;
+  int open_raw[MON_BINS];
+  int open_dehop[MON_BINS];
+  int open_values[4];
+  int latched[4] = '{0, 0, 0, 0};
+  bit window_open = 0;
+  logic [31:0] data;
+  longint unsigned at;
+  edge_limit = 64'd40_000;
+
+  // D is 64 ns on every entry: raw bin 0 is early, de-hopped times start at 0
+  for (int entry = 0; entry < 64; entry++) put_entry(entry, 32'(64 + 256 * rng.below(4)));
+  write_reg(XC_MON_CFG, mon_cfg_value(1, 32, 0));
+  put_ctrl(1, 1, 8, 1, 0);
+
+  for (int round = 0; round < 48; round++) begin
+    int cycles = 1 + rng.below(12);
+
+    // Monitor off for a while, with events it must not sample
+    if (round % 6 == 5) begin
+      put_ctrl(1, 0, 8, 0, 0);
+      window_open = 0;
+      at = edge_count + 4;
+      for (int cycle = 0; cycle < 6; cycle++) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (rng.chance(0.5)) tdc.push(lane, at + 64'(cycle), 512 * (lane + 1), 1'b0);
+        end
+      end
+      wait_edge(at + 10);
+      put_ctrl(1, 1, 8, 0, 0);
+      at = edge_count + 4;
+      for (int lane = 0; lane < Lanes; lane++) tdc.push(lane, at, 512 * (lane + 1) + 7, 1'b0);
+      wait_edge(at + 4);
+    end
+
+    // The strobe ends the open window and opens the next
+    at = edge_count + 6;
+    forced_strobes.push_back(at);
+    if (window_open) latched = open_values;
+    window_open = 1;
+    open_values = '{0, 0, 0, 0};
+    foreach (open_raw[bin]) begin
+      open_raw[bin]   = 0;
+      open_dehop[bin] = 0;
+    end
+
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      int raw_of[Lanes];
+      bit offered[Lanes];
+      bit all_valid = rng.chance(0.2);
+      int chosen = -1;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        int pick = all_valid ? 0 : rng.below(100);
+        int stamp;
+        bit bad_parity = 0;
+        offered[lane] = 0;
+        if (pick < 35) begin
+          stamp = 512 * (lane + 1) + rng.below(512);
+          offered[lane] = 1;
+        end else if (pick < 43) begin
+          stamp = 8 * LISTEN_NS + 512 + rng.below(8 * 256 - 512);
+          offered[lane] = 1;
+        end else if (pick < 51) begin
+          stamp = 512 * (lane + 1) + rng.below(512);
+          bad_parity = 1;
+        end else if (pick < 58) begin
+          stamp = rng.below(512);
+        end else if (pick < 65) begin
+          stamp = 8 * (LISTEN_NS + 256) + rng.below(TIME_MAX - 8 * (LISTEN_NS + 256));
+        end else begin
+          continue;
+        end
+        raw_of[lane] = stamp;
+        tdc.push(lane, at + 64'(3 + cycle), stamp, bad_parity);
+      end
+
+      // First offered lane at or after the pointer
+      for (int step = 0; step < Lanes; step++) begin
+        int lane = (pointer + step) % Lanes;
+        if (offered[lane]) begin
+          chosen = lane;
+          break;
+        end
+      end
+      if (chosen < 0) continue;
+      pointer = (chosen + 1) % Lanes;
+      begin
+        int raw = raw_of[chosen];
+        int bin = raw >> 9;
+        open_raw[bin]++;
+        open_values[2]++;
+        if (open_raw[bin] > (open_values[0] & 32'hffff)) open_values[0] = open_raw[bin] | bin << 16;
+        if (raw - 512 < 8 * LISTEN_NS) begin
+          bin = (raw - 512) >> 8;
+          open_dehop[bin]++;
+          open_values[3]++;
+          if (open_dehop[bin] > (open_values[1] & 32'hffff)) begin
+            open_values[1] = open_dehop[bin] | bin << 16;
+          end
+        end
+      end
+    end
+
+    // The window ended by this strobe was latched at edge at + 6
+    wait_edge(at + 7);
+    expect_reg(XC_MON_RAW, 32'h003f_ffff, 32'(latched[0]), "raw peak and bin");
+    expect_reg(XC_MON_DEHOP, 32'h003f_ffff, 32'(latched[1]), "de-hopped peak and bin");
+    expect_reg(XC_MON_RAW_TOTAL, 32'hff_ffff, 32'(latched[2]), "raw total");
+    expect_reg(XC_MON_DEHOP_TOTAL, 32'hff_ffff, 32'(latched[3]), "de-hopped total");
+    while (!tdc.idle()) @(negedge clk);
+    wait_edge(edge_count + 4);
+  end
+endtask
+
+// Every saturating counter reaches 65,535 at its own edge, known ahead, and meets a W1C of
+// SATURATION there: SHOT_COUNT, windows ended, FWD_COUNT, windows flagged, EARLY_COUNT
+longint unsigned count_from[5];
+
+function automatic int count_after(int source, longint unsigned edge_index);
+  if (edge_index <= count_from[source]) return 0;
+  return (edge_index - count_from[source] > 64'(XC_CNT_MAX)) ? int'(XC_CNT_MAX) :
+      int'(edge_index - count_from[source]);
+endfunction
+
+task automatic test_saturate_all();
+  int fwd_lane = rng.below(Lanes);
+  int early_lane = (fwd_lane + 1 + rng.below(Lanes - 1)) % Lanes;
+  int limit = raw_limit(10);
+  longint unsigned start;
+  longint unsigned stop;
+  longint unsigned mon_write;
+  longint unsigned sample_first;
+  logic [11:0] counter[5];
+  logic [31:0] value;
+  edge_limit = 64'd80_000;
+
+  // Entries 1 to 1,023: stamp 0 is always early, stamps from 8,184 always forwarded
+  for (int entry = 0; entry < CODE_ENTRIES; entry++) put_entry(entry, 32'(1 + rng.below(1023)));
+  write_reg(XC_MON_CFG, mon_cfg_value(1, 0, 0));
+  write_reg(XC_IRQ_ENABLE, 32'h1 << IRQ_SATURATION);
+  put_ctrl(1, 0, 10, 1, 0);
+
+  // A strobe on every edge from start. With MON_EN written at edge w, the strobe of w - 1 opens
+  // the first one-shot window. The forwarded lane gives a sample on every edge from
+  // sample_first, so only windows opened from there on are flagged. Early events start after
+  // the first strobe, since the delay is 0 before it.
+  start = edge_count + 20;
+  mon_write = start + 40;
+  sample_first = start + 120;
+  stop = start + 66_100;
+  counter = '{XC_SHOT_COUNT, XC_MON_COUNT, 12'(XC_FWD_BASE + 4 * fwd_lane), XC_MON_COUNT,
+              12'(XC_EARLY_BASE + 4 * early_lane)};
+
+  // The event or strobe of edge first + k - 1 is count k from edge first + k + 1, and window k
+  // ends at w + 5 + k
+  count_from = '{start + 1, mon_write + 5, start + 81, sample_first + 6, start + 161};
+  for (longint unsigned edge_index = start + 80; edge_index < stop; edge_index++) begin
+    int stamp = (edge_index < sample_first) ? limit + rng.below(TIME_MAX - limit) :
+        8184 + rng.below(limit - 8184);
+    tdc.push(fwd_lane, edge_index, stamp, 1'b0);
+  end
+  for (longint unsigned edge_index = start + 160; edge_index < stop; edge_index++) begin
+    tdc.push(early_lane, edge_index, 0, 1'b0);
+  end
+  period_min  = 1;
+  period_max  = 1;
+  next_strobe = start;
+  laser_on    = 1;
+  aim_write(mon_write, XC_CTRL, ctrl_value(1, 1, 10));
+
+  for (int source = 0; source < 5; source++) begin
+    longint unsigned full = count_from[source] + 64'(XC_CNT_MAX);
+    wait_edge(full - 9);
+    expect_reg(XC_IRQ_STATUS, 32'h1 << IRQ_SATURATION, 0, "SATURATION before the count is full");
+
+    // A read that ends at edge e returns the counts after edge e - 1
+    wait_edge(full - 6);
+    value = (counter[source] == XC_MON_COUNT) ?
+        32'(count_after(1, full - 5)) | 32'(count_after(3, full - 5)) << 16 :
+        32'(count_after(source, full - 5));
+    expect_reg(counter[source], 32'hffff_ffff, value, "count four edges before full");
+    aim_write(full, XC_IRQ_STATUS, 32'h1 << IRQ_SATURATION);
+    expect_reg(XC_IRQ_STATUS, 32'h1 << IRQ_SATURATION, 32'h1 << IRQ_SATURATION,
+               $sformatf("SATURATION of %03h with a W1C at the same edge", counter[source]));
+    value = (counter[source] == XC_MON_COUNT) ?
+        32'(count_after(1, full + 5)) | 32'(count_after(3, full + 5)) << 16 : 32'hffff;
+    expect_reg(counter[source], 32'hffff_ffff, value, "full count");
+    write_reg(XC_IRQ_STATUS, 32'h1 << IRQ_SATURATION);
+    if (irq !== 1'b0) report_error($sformatf("irq high after the W1C at edge %0d", edge_count));
+    expect_reg(XC_IRQ_STATUS, 32'h1 << IRQ_SATURATION, 0, "SATURATION cleared");
+  end
+
+  // Full counters stay full and do not set SATURATION again
+  run_for(100, 0.0, 0.0);
+  expect_reg(XC_IRQ_STATUS, 32'h1 << IRQ_SATURATION, 0, "SATURATION with the counters held full");
+  foreach (counter[source]) expect_reg(counter[source], 32'hffff_ffff,
+                                       (counter[source] == XC_MON_COUNT) ? '1 : 32'hffff, "held");
+  put_ctrl(1, 1, 10, 0, 1);
+  run_for(40, 0.0, 0.0);
+  read_all();
+  laser_on = 0;
+endtask
+
+// One window of one shot with over 65,535 samples, so that a raw and a de-hopped bin and both
+// peaks saturate while the totals go on
+task automatic test_mon_bin_max();
+  int recip[11] = '{1985, 1985, 1985, 1985, 1985, 1985, 1985, 1927, 1820, 1638, 1365};
+  int span = 7 + rng.below(9);
+  int limit = raw_limit(span);
+  int delay;
+  int stamp;
+  int raw_bin;
+  int dehop_bin;
+  int raw_total = 0;
+  int dehop_total = 0;
+  int ratio = (seed % 2 == 1) ? 16 + rng.below(240) : rng.below(16);
+  int minimum = rng.below(60_000);
+  int raw_excess;
+  int dehop_excess;
+  longint unsigned at;
+  edge_limit = 64'd80_000;
+  put_entry(0, 32'(rng.next()));
+  write_reg(XC_MON_CFG, mon_cfg_value(1, ratio, minimum));
+  put_ctrl(1, 1, span, 1, 0);
+  delay = corner_next_delay();
+
+  // A few samples anywhere, then one stamp for the rest
+  dehop_bin = rng.below(MON_BINS);
+  stamp = 8 * delay + 256 * dehop_bin + rng.below(256);
+  raw_bin = stamp >> 9;
+  at = edge_count + 6;
+  forced_strobes.push_back(at);
+  for (int cycle = 0; cycle < 66_000; cycle++) begin
+    int sample = (cycle < 40) ? 8 * delay + rng.below(limit - 8 * delay) : stamp;
+    tdc.push(cycle % Lanes, at + 64'(cycle), sample, 1'b0);
+    raw_total++;
+    if (sample - 8 * delay < 8 * LISTEN_NS) dehop_total++;
+  end
+  at += 64'(66_010);
+  forced_strobes.push_back(at);
+  wait_edge(at + 7);
+
+  raw_excess = XC_CNT_MAX - ((raw_total * recip[(span > 10) ? 10 : span]) >> 16);
+  dehop_excess = XC_CNT_MAX - (dehop_total >> 6);
+  expect_reg(XC_MON_RAW, 32'h003f_ffff, 32'hffff | 32'(raw_bin) << 16, "saturated raw peak");
+  expect_reg(XC_MON_DEHOP, 32'h003f_ffff, 32'hffff | 32'(dehop_bin) << 16,
+             "saturated de-hopped peak");
+  expect_reg(XC_MON_RAW_TOTAL, 32'hff_ffff, 32'(raw_total), "raw total");
+  expect_reg(XC_MON_DEHOP_TOTAL, 32'hff_ffff, 32'(dehop_total), "de-hopped total");
+  expect_reg(XC_MON_EXCESS, 32'hffff_ffff, 32'(raw_excess) | 32'(dehop_excess) << 16, "excess");
+  expect_reg(XC_STATUS, 32'h1 << 21,
+             32'(raw_excess > minimum && 16 * raw_excess > ratio * dehop_excess) << 21, "flag");
+endtask
+
+// Strobes and events at both ends of a reset of kl_xcorr in mid-traffic, an access whose setup
+// phase is at the first edge out of reset, and every register and entry back at its reset value
+task automatic test_reset_edges();
+  int holds[4] = '{1, 2, 3, 6};
+  edge_limit = 64'd50_000;
+  for (int round = 0; round < 8; round++) begin
+    int hold = holds[round % 4];
+    int base = rng.below(Lanes);
+    int fwd_expected[Lanes];
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned ready;
+    longint unsigned done_edge;
+    longint unsigned points[8];
+
+    // Traffic at full settings
+    load_table(0, 32);
+    write_reg(XC_IRQ_ENABLE, 32'hf);
+    write_reg(XC_MON_CFG, mon_cfg_value(1 + rng.below(3), 32, 0));
+    write_reg(XC_CTRL, ctrl_value(1, 1, 8));
+    fill_rate = 0.6;
+    parity_rate = 0.05;
+    early_share = 0.2;
+    boundary_share = 0.2;
+    start_laser(3, 20);
+    run_for(150 + rng.below(100), 0.1, 0.0);
+    laser_on = 0;
+
+    first = edge_count + 12;
+    last  = first + 64'(hold - 1);
+    ready = last + 1;
+    foreach (fwd_expected[lane]) fwd_expected[lane] = 0;
+
+    // Events at the three edges before the reset, in it, and at the two after it
+    points = '{first - 3, first - 2, first - 1, first, last, ready, ready + 1, ready + 2};
+    foreach (points[index]) begin
+      int lane = (base + index) % Lanes;
+      aimed_events.push_back('{edge_index: points[index], lane: lane, stamp: 100 + index,
+                             after_delay: 1});
+      if (index >= 5) begin
+        expect_out(points[index] + 3, lane, 1, 100 + index, even_parity(100 + index));
+        fwd_expected[lane]++;
+      end
+    end
+    expect_out(first, base, 1, 100, even_parity(100));
+    forced_strobes.push_back(first - 64'(1 + round % 3));
+    forced_strobes.push_back(last);
+    forced_strobes.push_back(ready);
+    forced_strobes.push_back(ready + 1);
+    forced_strobes.push_back(ready + 2);
+
+    wait_edge(first);
+    rst_n = 1'b0;
+    $fwrite(scene_fd, "xreset %0d %0d\n", first, last);
+    wait_edge(last);
+    fill_rate = 0.0;
+    wait_edge(ready);
+    rst_n = 1'b1;
+
+    // Setup phase at the first edge out of reset: coding on, which the strobe of that access
+    // phase must not step
+    apb_bus.psel = 1'b1;
+    apb_bus.penable = 1'b0;
+    apb_bus.pwrite = 1'b1;
+    apb_bus.paddr = XC_CTRL;
+    apb_bus.pwdata = ctrl_value(1, 0, 10);
+    apb_bus.pstrb = 4'hf;
+    apb_bus.pprot = '0;
+    @(negedge clk);
+    apb_bus.penable = 1'b1;
+    done_edge = edge_count;
+    @(posedge clk);
+    if (apb_bus.pready !== 1'b1) report_error("pready low for a setup phase at the first edge");
+    $fwrite(scene_fd, "xapb %0d %03h %08h f %0d\n", done_edge, XC_CTRL, ctrl_value(1, 0, 10),
+            apb_bus.pslverr);
+    @(negedge clk);
+    apb.idle();
+    if (done_edge != ready + 1) $fatal(1, "first access ended at edge %0d", done_edge);
+
+    // Strobes of ready and ready + 1 saw CODE_EN at 0, that of ready + 2 stepped the index
+    wait_edge(ready + 8);
+    expect_reg(XC_STATUS, 32'hffff_ffff, 32'h1, "STATUS after the reset");
+    expect_reg(XC_CTRL, 32'hffff_ffff, ctrl_value(1, 0, 10), "CTRL after the reset");
+    expect_reg(XC_IRQ_STATUS, 32'hffff_ffff, 0, "IRQ_STATUS after the reset");
+    expect_reg(XC_IRQ_ENABLE, 32'hffff_ffff, 0, "IRQ_ENABLE after the reset");
+    expect_reg(XC_MON_CFG, 32'hffff_ffff, MON_CFG_RESET, "MON_CFG after the reset");
+    expect_reg(XC_SHOT_COUNT, 32'hffff_ffff, 3, "SHOT_COUNT after the reset");
+    for (int offset = 'h18; offset <= 'h30; offset += 4) begin
+      if (offset == 'h1c) continue;
+      expect_reg(12'(offset), 32'hffff_ffff, 0, "monitor register after the reset");
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      expect_reg(12'(XC_FWD_BASE + 4 * lane), 32'hffff_ffff, 32'(fwd_expected[lane]),
+                 "forwarded count after the reset");
+      expect_reg(12'(XC_EARLY_BASE + 4 * lane), 32'hffff_ffff, 0, "early count after the reset");
+    end
+    for (int entry = (round == 0) ? 0 : rng.below(8); entry < CODE_ENTRIES;
+         entry += (round == 0) ? 1 : 8) begin
+      expect_reg(12'(XC_TABLE_BASE + 4 * entry), 32'hffff_ffff, 0, "table entry after the reset");
+    end
+  end
+endtask
