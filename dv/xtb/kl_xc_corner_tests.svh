@@ -451,6 +451,11 @@ task automatic test_irq_corners();
     aimed_events.push_back('{edge_index: at + 3, lane: rng.below(Lanes), stamp: rng.below(800),
                            after_delay: 1});
     forced_strobes.push_back(at + 10);
+
+    // WINDOW_OPEN from edge s + 2 of the opening strobe, FLAG from s + 6 of the ending one
+    wait_edge(at + 64'(round % 2));
+    expect_reg(XC_STATUS, 32'h1 << 20, 32'(round % 2) << 20, "WINDOW_OPEN around s + 2");
+    aim_read(at + 64'(16 + (round / 6) % 2), XC_STATUS);
     wait_edge(at + 18);
     expect_reg(XC_MON_EXCESS, 32'hffff_ffff, 32'h0001_0001, "excesses of one sample");
     expect_reg(XC_STATUS, 32'h1 << 21, 32'(1 > minimum && 16 > ratio) << 21,
@@ -741,6 +746,7 @@ task automatic test_reset_edges();
   edge_limit = 64'd50_000;
   for (int round = 0; round < 8; round++) begin
     int hold = holds[round % 4];
+    bit strobes_after = (round < 4);
     int base = rng.below(Lanes);
     int fwd_expected[Lanes];
     longint unsigned first;
@@ -767,12 +773,13 @@ task automatic test_reset_edges();
     ready = last + 1;
     foreach (fwd_expected[lane]) fwd_expected[lane] = 0;
 
-    // Events at the three edges before the reset, in it, and at the two after it
+    // Events at the three edges before the reset, in it, and at the two after it. The delay
+    // is 0 from the reset on.
     points = '{first - 3, first - 2, first - 1, first, last, ready, ready + 1, ready + 2};
     foreach (points[index]) begin
       int lane = (base + index) % Lanes;
       aimed_events.push_back('{edge_index: points[index], lane: lane, stamp: 100 + index,
-                             after_delay: 1});
+                             after_delay: index < 5});
       if (index >= 5) begin
         expect_out(points[index] + 3, lane, 1, 100 + index, even_parity(100 + index));
         fwd_expected[lane]++;
@@ -781,9 +788,11 @@ task automatic test_reset_edges();
     expect_out(first, base, 1, 100, even_parity(100));
     forced_strobes.push_back(first - 64'(1 + round % 3));
     forced_strobes.push_back(last);
-    forced_strobes.push_back(ready);
-    forced_strobes.push_back(ready + 1);
-    forced_strobes.push_back(ready + 2);
+    if (strobes_after) begin
+      forced_strobes.push_back(ready);
+      forced_strobes.push_back(ready + 1);
+      forced_strobes.push_back(ready + 2);
+    end
 
     wait_edge(first);
     rst_n = 1'b0;
@@ -815,12 +824,12 @@ task automatic test_reset_edges();
 
     // Strobes of ready and ready + 1 saw CODE_EN at 0, that of ready + 2 stepped the index
     wait_edge(ready + 8);
-    expect_reg(XC_STATUS, 32'hffff_ffff, 32'h1, "STATUS after the reset");
+    expect_reg(XC_STATUS, 32'hffff_ffff, 32'(strobes_after), "STATUS after the reset");
     expect_reg(XC_CTRL, 32'hffff_ffff, ctrl_value(1, 0, 10), "CTRL after the reset");
     expect_reg(XC_IRQ_STATUS, 32'hffff_ffff, 0, "IRQ_STATUS after the reset");
     expect_reg(XC_IRQ_ENABLE, 32'hffff_ffff, 0, "IRQ_ENABLE after the reset");
     expect_reg(XC_MON_CFG, 32'hffff_ffff, MON_CFG_RESET, "MON_CFG after the reset");
-    expect_reg(XC_SHOT_COUNT, 32'hffff_ffff, 3, "SHOT_COUNT after the reset");
+    expect_reg(XC_SHOT_COUNT, 32'hffff_ffff, strobes_after ? 3 : 0, "SHOT_COUNT after the reset");
     for (int offset = 'h18; offset <= 'h30; offset += 4) begin
       if (offset == 'h1c) continue;
       expect_reg(12'(offset), 32'hffff_ffff, 0, "monitor register after the reset");
@@ -833,6 +842,21 @@ task automatic test_reset_edges();
     for (int entry = (round == 0) ? 0 : rng.below(8); entry < CODE_ENTRIES;
          entry += (round == 0) ? 1 : 8) begin
       expect_reg(12'(XC_TABLE_BASE + 4 * entry), 32'hffff_ffff, 0, "table entry after the reset");
+    end
+
+    // With no strobe since the reset the delay is still 0, whatever the port shows
+    if (!strobes_after) begin
+      longint unsigned at = edge_count + 8;
+      put_entry(0, 32'(1 + rng.below(1023)));
+      expect_port(corner_table[0], "entry 0 with coding on");
+      for (int index = 0; index < 4; index++) begin
+        int lane = (base + index) % Lanes;
+        int stamp = rng.below(8 * corner_table[0]);
+        tdc.push(lane, at + 64'(index), stamp, 1'b0);
+        expect_out(at + 64'(index) + 3, lane, 1, stamp, even_parity(stamp));
+      end
+      forced_strobes.push_back(at + 8);
+      wait_edge(at + 20);
     end
   end
 endtask
