@@ -354,6 +354,35 @@ and 2.
    * - Resets of the correlator alone in mid-traffic, each followed by an access at the first edge
        after it and by one whose access phase spans the end of reset
      - ``reset_mid``
+   * - Every span value from 0 to 15 with the span's largest delay, taken from an entry whose bits
+       above the span are set, events at 8 D - 1, 8 D, time 0, the largest time and the raw limit,
+       parity errors on early events, an early drop on every lane, every lane's counts
+     - ``span_edges``
+   * - The index wrapping under strobes on consecutive edges with every lane busy and every register
+       read, ``SEQ_CLEAR`` one edge before a strobe, at it and after it with ``CODE_EN`` switched
+       both ways, ``STAT_CLEAR`` with ``SEQ_CLEAR`` at the edge that counts the strobe, table and
+       ``CTRL`` writes landing on strobes at full rate
+     - ``seq_corners``
+   * - W1C of each interrupt bit one edge before its own event, at it and after it, ``IRQ_ENABLE``
+       changed with bits pending, ``MIN``, ``WINDOW``, ``SPAN`` and ``MON_EN`` written from a strobe's
+       edge to three edges on, the first edge of ``WINDOW_OPEN`` and ``FLAG``, both flag
+       comparisons at equality, a window of 255 shots with ``RATIO`` 255
+     - ``irq_corners``
+   * - The round-robin pointer, followed through each window's first sample with every lane in its
+       own bin, lanes that cannot give a sample (parity error, early, past the raw limit), de-hopped
+       times past 2,048 ns, all 16 lanes valid, the monitor off between windows
+     - ``mon_pointer``
+   * - ``SHOT_COUNT``, both halves of ``MON_COUNT``, a ``FWD_COUNT`` and an ``EARLY_COUNT`` each
+       reaching 65,535 at its own edge, which a W1C of ``SATURATION`` meets, then held full
+     - ``saturate_all``
+   * - A window of one shot with 66,000 samples, nearly all in one bin, so that both peaks
+       saturate at 65,535 while the totals go on, at a span from 7 to 15
+     - ``mon_bin_max``
+   * - Resets of one to six edges in mid-traffic with strobes and events on the three edges before,
+       in the reset and on the first edges after it, an access whose setup phase is at the first
+       edge, every register and table entry back at its reset value, and the delay still 0 before
+       the first strobe while the port shows an entry
+     - ``reset_edges``
 
 The chained testbench (``dv/chain``) runs the correlator in front of ``kl_top`` on one plant, at the
 system settings of the specification for a 256 ns span. Our laser fires each shot at the strobe plus
