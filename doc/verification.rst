@@ -365,8 +365,9 @@ and 2.
      - ``seq_corners``
    * - W1C of each interrupt bit one edge before its own event, at it and after it, ``IRQ_ENABLE``
        changed with bits pending, ``MIN``, ``WINDOW``, ``SPAN`` and ``MON_EN`` written from a strobe's
-       edge to three edges on, the first edge of ``WINDOW_OPEN`` and ``FLAG``, both flag
-       comparisons at equality, a window of 255 shots with ``RATIO`` 255
+       edge to three edges on, ``STAT_CLEAR`` around a window's latch, the first edge of
+       ``WINDOW_OPEN`` and ``FLAG``, both flag comparisons at equality, a window of 255 shots with
+       ``RATIO`` 255
      - ``irq_corners``
    * - The round-robin pointer, followed through each window's first sample with every lane in its
        own bin, lanes that cannot give a sample (parity error, early, past the raw limit), de-hopped

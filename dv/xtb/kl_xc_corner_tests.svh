@@ -360,6 +360,22 @@ task automatic test_irq_corners();
   write_reg(XC_IRQ_ENABLE, 32'hf);
   write_reg(XC_IRQ_STATUS, 32'hf);
 
+  // STAT_CLEAR one edge before a flagged window's latch, at it and after it
+  for (int round = 0; round < 6; round++) begin
+    int offset = round % 3 - 1;
+    longint unsigned meet = edge_count + 14;
+    aimed_events.push_back('{edge_index: meet - 10, lane: rng.below(Lanes),
+                           stamp: rng.below(800), after_delay: 1});
+    forced_strobes.push_back(meet - 6);
+    aim_write(meet + 64'(offset), XC_CTRL,
+              ctrl_value(1, 1, corner_span) | 32'h1 << CTRL_STAT_CLEAR);
+    wait_edge(meet + 3);
+    expect_reg(XC_MON_COUNT, 32'hffff_ffff, (offset < 0) ? 32'h0001_0001 : 0,
+               $sformatf("MON_COUNT with STAT_CLEAR at %0d of the latch", offset));
+    expect_reg(XC_IRQ_STATUS, 32'h3, 32'h3, "WINDOW and INTERFERENCE beside STAT_CLEAR");
+    write_reg(XC_IRQ_STATUS, 32'hf);
+  end
+
   // MIN, WINDOW, SPAN and MON_EN written at a strobe's edge and up to three edges on. The
   // monitor takes the strobe of edge s at s + 2 with the settings from before that edge.
   for (int round = 0; round < 48; round++) begin
