@@ -1,0 +1,34 @@
+# Correlator proofs at two lanes and a four-entry code table, run from this folder
+
+[tasks]
+xc_prove
+xc_cover
+
+[options]
+xc_prove: mode prove
+xc_prove: depth 2
+xc_cover: mode cover
+xc_cover: depth 16
+timeout 600
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -U SYNTHESIS kl_xc_pkg.sv kl_xc_cfg_if.sv kl_xc_shot_if.sv kl_xc_sample_if.sv kl_xc_stat_if.sv kl_xc_mon_if.sv kl_xc_seq.sv kl_xc_lane.sv kl_xc_monitor.sv kl_xc_regs.sv kl_xcorr.sv kl_xcorr_formal.sv --top kl_xcorr_formal
+prep -top kl_xcorr_formal
+setundef -anyseq
+
+[files]
+../rtl/xcorr/kl_xc_pkg.sv
+../rtl/xcorr/kl_xc_cfg_if.sv
+../rtl/xcorr/kl_xc_shot_if.sv
+../rtl/xcorr/kl_xc_sample_if.sv
+../rtl/xcorr/kl_xc_stat_if.sv
+../rtl/xcorr/kl_xc_mon_if.sv
+../rtl/xcorr/kl_xc_seq.sv
+../rtl/xcorr/kl_xc_lane.sv
+../rtl/xcorr/kl_xc_monitor.sv
+../rtl/xcorr/kl_xc_regs.sv
+../rtl/xcorr/kl_xcorr.sv
+kl_xcorr_formal.sv
