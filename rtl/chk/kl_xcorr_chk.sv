@@ -154,8 +154,9 @@ module kl_xcorr_chk
         stat_fwd[l]
     )));
 
+    // An event offered during reset is not taken
     a_no_event :
-    assert property (@(posedge clk) (rst_n && !tdc_valid_i[l]) ##1 rst_n [*XC_LATENCY - 1] |->
+    assert property (@(posedge clk) !event_in[l] ##1 rst_n [*XC_LATENCY - 1] |->
         !stat_fwd[l] && !stat_early[l] ##1 !evt_valid_o[l]);
 
     // Early drops are the events before our pulse
