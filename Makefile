@@ -287,9 +287,9 @@ xcorr-monitor-score: $(addprefix chain-,$(MONITOR_RUNS))
 
 # Proofs of the accumulator at 2 lanes and 16 bins (prove: k-induction, sum: bounded to depth 14),
 # of the frame sequencer with its token queue (seq_prove: k-induction, seq_cover: reachability) and
-# of the correlator at 2 lanes and 4 table entries (xc_prove: k-induction, xc_cover: reachability).
-# A task that ends undecided or by its timeout fails.
-FORMAL_TASKS := prove cover sum seq_prove seq_cover xc_prove xc_cover
+# of the correlator (xc_prove: k-induction at 2 lanes and 4 table entries, xc_full: the same at 16
+# lanes and 256 entries, xc_cover: reachability). A task that ends undecided or by its timeout fails.
+FORMAL_TASKS := prove cover sum seq_prove seq_cover xc_prove xc_full xc_cover
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 
 formal_sby = $(if $(filter seq_%,$(1)),kl_seq.sby,$(if $(filter xc_%,$(1)),kl_xcorr.sby,kl_hist.sby))

@@ -1,12 +1,15 @@
-# Correlator proofs at two lanes and a four-entry code table, run from this folder
+# Correlator proofs at two lanes and four table entries, and at the shipped size, run from this folder
 
 [tasks]
 xc_prove
+xc_full
 xc_cover
 
 [options]
 xc_prove: mode prove
-xc_prove: depth 2
+xc_prove: depth 8
+xc_full: mode prove
+xc_full: depth 8
 xc_cover: mode cover
 xc_cover: depth 16
 timeout 600
@@ -15,7 +18,9 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS kl_xc_pkg.sv kl_xc_cfg_if.sv kl_xc_shot_if.sv kl_xc_sample_if.sv kl_xc_stat_if.sv kl_xc_mon_if.sv kl_xc_seq.sv kl_xc_lane.sv kl_xc_monitor.sv kl_xc_regs.sv kl_xcorr.sv kl_xcorr_formal.sv --top kl_xcorr_formal
+xc_prove: read_slang -U SYNTHESIS kl_xc_pkg.sv kl_xc_cfg_if.sv kl_xc_shot_if.sv kl_xc_sample_if.sv kl_xc_stat_if.sv kl_xc_mon_if.sv kl_xc_seq.sv kl_xc_lane.sv kl_xc_monitor.sv kl_xc_regs.sv kl_xcorr.sv kl_xcorr_formal.sv --top kl_xcorr_formal
+xc_cover: read_slang -U SYNTHESIS kl_xc_pkg.sv kl_xc_cfg_if.sv kl_xc_shot_if.sv kl_xc_sample_if.sv kl_xc_stat_if.sv kl_xc_mon_if.sv kl_xc_seq.sv kl_xc_lane.sv kl_xc_monitor.sv kl_xc_regs.sv kl_xcorr.sv kl_xcorr_formal.sv --top kl_xcorr_formal
+xc_full: read_slang -U SYNTHESIS -G LANES=16 -G CODE_ENTRIES=256 kl_xc_pkg.sv kl_xc_cfg_if.sv kl_xc_shot_if.sv kl_xc_sample_if.sv kl_xc_stat_if.sv kl_xc_mon_if.sv kl_xc_seq.sv kl_xc_lane.sv kl_xc_monitor.sv kl_xc_regs.sv kl_xcorr.sv kl_xcorr_formal.sv --top kl_xcorr_formal
 prep -top kl_xcorr_formal
 setundef -anyseq
 

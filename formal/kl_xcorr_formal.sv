@@ -1,15 +1,14 @@
-// Formal harness of the correlator at two lanes and a four-entry code table. Every input is free,
-// the APB and the reset included, so coding, span, table and SEQ_CLEAR change at any edge. We run
-// our own copy of each lane pipeline from the interface specification, carrying every event with
-// its shot number and the code port value at its shot's strobe, and check the correlator against
-// it: every event leaves exactly once, forwarded or dropped early, a forwarded event keeps its
-// shot, and the delay subtracted is the port value at the strobe.
+// Formal harness of the correlator, at two lanes and four table entries unless overridden. Every
+// input is free, the APB and the reset included, so coding, span, table and SEQ_CLEAR change at
+// any edge. We carry each event through our own copy of the lane pipeline with its shot number and
+// the code port value at its shot's strobe, and check that it leaves exactly once, keeps its shot
+// and loses exactly that delay.
 module kl_xcorr_formal
   import kl_xc_pkg::*;
 #(
     parameter  bit INVARIANTS   = 1'b1,
-    localparam int LANES        = 2,
-    localparam int CODE_ENTRIES = 4,
+    parameter  int LANES        = 2,
+    parameter  int CODE_ENTRIES = 4,
     localparam int INDEX_W      = $clog2(CODE_ENTRIES)
 ) (
     input logic                     clk,
