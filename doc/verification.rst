@@ -384,5 +384,16 @@ snapshots against ``kl_top``'s model on the scene that the correlator's model sa
      - ``make xcorr-monitor-score``, ``chain-monitor-check`` (its first 16 windows checked event by
        event against the model)
 
-The correlator is not yet in ``make coverage``, ``make formal`` or ``make mutants``, it has no cover
-points in this plan, and it has not been synthesized by ``make synth`` or laid out by ``make pnr``.
+``make formal`` proves the three properties of the bound checker for every input sequence, with the
+APB and the reset free as well, so coding, span, table and ``SEQ_CLEAR`` change at any edge. It also
+proves that ``code_delay_o`` shows NEXT_DELAY after every edge, with the index wrapping at the table
+depth. ``xc_prove`` runs at 2 lanes and 4 table entries and ``xc_full`` at the shipped 16 lanes and
+256 entries. Both are unbounded, by k-induction of depth 8, and a proof that ends undecided or by its
+timeout fails the target. ``xc_cover`` reaches, within 16 cycles, forwarded events that lost a
+non-zero delay, parity errors passed, early drops, a strobe with coding on and a non-zero delay, a
+reset with events in the lanes, the index wrapping, and a strobe at the edge of a write to the entry
+at the index. The harness, its helper invariants and the planted faults that each proof catches are
+described in the section "Correlator" of the formal proofs' README.
+
+The correlator is not yet in ``make coverage`` or ``make mutants``, it has no cover points in this
+plan, and it has not been synthesized by ``make synth`` or laid out by ``make pnr``.
