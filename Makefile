@@ -154,6 +154,11 @@ xcorr-%:
 	  echo FAIL > $$dir/status; echo "FAIL xcorr $$name"; grep -h -E "ERROR|Error|error|FATAL|FAIL|MISMATCH" \
 	    $$dir/sim.log $$dir/check.log 2>/dev/null | head -20; exit 1; fi
 
+# A few runs on seed 1 that reach every unit of the correlator, for the mutants' rows
+XC_QUICK_TESTS := random code_switch laser_stop mon_flag mon_window regs
+.PHONY: xcorr-quick
+xcorr-quick: $(foreach t,$(XC_QUICK_TESTS),xcorr-$(t).1)
+
 xcorr-summary:
 	@pass=0; fail=0; known=0; for run in $(XC_RUNS); do f=$(BUILD)/xcorr/$$run/status; \
 	  case $$(cat $$f 2>/dev/null) in \

@@ -7,8 +7,16 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE, BUILD = ROOT / "dv/mutants/mutants.csv", ROOT / "build/mutants"
-SEED, ROWS, WAIVERS_MAX = 4099, {"control": 15, "data": 15}, 2
+SEED, WAIVERS_MAX = 4099, 2
 UNITS = ["ingest", "hist", "frame", "engine", "weather", "record", "regs", "mem"]
+# The correlator's units are its module files, each drawn on its own and built with kl_xcorr on top
+XC_UNITS = ["xc_seq", "xc_lane", "xc_monitor", "xc_regs", "xcorr"]
+GROUPS = {"kl_top": dict(units=UNITS, rows={"control": 15, "data": 15},
+                         builds=[["--top", "kl_top", "-f", "rtl/mem/sim/sim.f", "-f", "rtl/kl.f"],
+                                 ["--top", "kl_top", "-f", "rtl/mem/sim/sim.f", "-f",
+                                  "rtl/kl_minimal.f"]]),
+          "kl_xcorr": dict(units=XC_UNITS, rows={"control": 5, "data": 5},
+                           builds=[["--top", "kl_xcorr", "-f", "rtl/xcorr/kl_xcorr.f"]])}
 # No test builds these: the tests have the snapshot port, and the engine buffer is one macro tile
 DEAD_BLOCKS = {"rtl/record/kl_record.sv": {"g_no_snapshot"},
                "rtl/mem/kl_ram_1rw.sv": {"g_flop", "g_rows"}}
@@ -18,6 +26,7 @@ FILE_TESTS |= {"rtl/engine/kl_coates.sv": "unit-coates", "rtl/mem/kl_ram_1rw.sv"
 UNIT_TESTS = {"ingest": "unit-ingest", "hist": "unit-hist", "weather": "unit-weather",
               "regs": "unit-regs", "frame": "top-frames.1", "engine": "top-frames.1",
               "record": "top-frames.1"}
+UNIT_TESTS |= {unit: "xcorr-quick" for unit in XC_UNITS}
 
 # A name is control when it has a handshake word, or no data word and a control word or one bit
 HANDSHAKE = set("valid ready done start busy en enable take push pop pending active stall "
@@ -111,12 +120,22 @@ OPERATORS = {
         lambda m: span(code, m, 2) != span(code, m, 5)),
 }
 
+def unit_files():
+    """Each unit's RTL files, without generated files, packages and interfaces."""
+    files = [(unit, path) for unit in UNITS for path in sorted(ROOT.glob(f"rtl/{unit}/*.sv"))]
+    files += [(path.stem[3:], path) for path in sorted(ROOT.glob("rtl/xcorr/*.sv"))
+              if path.stem[3:] in XC_UNITS]
+    return [(unit, path) for unit, path in files
+            if "generated" not in path.read_text()[:300].lower()
+            and not re.search(r"^\s*(package|interface)\b", path.read_text(), re.M)]
+
+def group_of(unit):
+    return next(name for name, group in GROUPS.items() if unit in group["units"])
+
 def candidates():
     """Assignments, conditions and port expressions, with reset values of control state only."""
     pool = []
-    files = [(unit, path) for unit in UNITS for path in sorted(ROOT.glob(f"rtl/{unit}/*.sv"))]
-    for unit, path in ((unit, path) for unit, path in files
-                       if "generated" not in path.read_text()[:300].lower()):
+    for unit, path in unit_files():
         file, blocks, ifdef = path.relative_to(ROOT).as_posix(), [], 0
         flags = set(re.findall(r"^\s*logic\s+(\w+)\s*;", path.read_text(), re.M))
         for number, line in enumerate(path.read_text().splitlines(), start=1):
@@ -145,32 +164,38 @@ def candidates():
                                  text=line, operators=operators, test=test))
     return pool
 
-def compiles(file, number, text):
-    """The default and minimal builds still compile in slang with the line changed."""
+def compiles(unit, file, number, text):
+    """The group's builds (kl_top's default and minimal, or kl_xcorr) still compile in slang with
+    the line changed."""
     with tempfile.TemporaryDirectory() as scratch:
         shutil.copytree(ROOT / "rtl", Path(scratch) / "rtl")
         lines = (ROOT / file).read_text().splitlines(keepends=True)
         lines[number - 1] = text + "\n"
         (Path(scratch) / file).write_text("".join(lines))
-        return all(subprocess.run(["slang", "--quiet", "--top", "kl_top", "-f", "rtl/mem/sim/sim.f",
-                                   "-f", build], cwd=scratch, capture_output=True).returncode == 0
-                   for build in ("rtl/kl.f", "rtl/kl_minimal.f"))
+        return all(subprocess.run(["slang", "--quiet", *build], cwd=scratch,
+                                  capture_output=True).returncode == 0
+                   for build in GROUPS[group_of(unit)]["builds"])
 
 def shuffled(generator, items):
     return generator.sample(items, len(items))
 
 def draw(rows):
-    """Fill each kind up to its rows: one for every unit with such lines first, then for the unit
-    with the fewest rows for its pool. Lines are taken in the order shuf gives from the seed."""
+    """Fill each group's kinds up to its rows: one for every unit with such lines first, then for
+    the unit with the fewest rows for its pool. Lines are taken in the order shuf gives from the
+    seed."""
     pool, taken, plan = candidates(), {(row["file"], int(row["line"])) for row in rows}, {}
-    for kind in ROWS:
-        size = {unit: sum(c["unit"] == unit and c["kind"] == kind for c in pool) for unit in UNITS}
-        have = {unit: sum(r["unit"] == unit and r["kind"] == kind for r in rows) for unit in UNITS}
-        for _ in range(ROWS[kind] - sum(have.values())):
-            unit = min((unit for unit in UNITS if size[unit]),
-                       key=lambda unit: (have[unit] > 0, have[unit] / size[unit]))
-            have[unit] += 1
-            plan[unit, kind] = plan.get((unit, kind), 0) + 1
+    for group in GROUPS.values():
+        units = group["units"]
+        for kind, total in group["rows"].items():
+            size = {unit: sum(c["unit"] == unit and c["kind"] == kind for c in pool)
+                    for unit in units}
+            have = {unit: sum(r["unit"] == unit and r["kind"] == kind for r in rows)
+                    for unit in units}
+            for _ in range(total - sum(have.values())):
+                unit = min((unit for unit in units if size[unit]),
+                           key=lambda unit: (have[unit] > 0, have[unit] / size[unit]))
+                have[unit] += 1
+                plan[unit, kind] = plan.get((unit, kind), 0) + 1
     with tempfile.NamedTemporaryFile() as source:
         source.write(b"".join(hashlib.sha256(f"kl-mutants {SEED}-{len(rows)} {block}".encode())
                               .digest() for block in range(1 << 14)))
@@ -188,7 +213,8 @@ def draw(rows):
         fault = next(((name, indent + new.strip())
                       for name in shuffled(generator, list(OPERATORS))
                       for new in shuffled(generator, OPERATORS[name](line["code"]))
-                      if compiles(line["file"], line["line"], indent + new.strip())), None)
+                      if compiles(line["unit"], line["file"], line["line"],
+                                  indent + new.strip())), None)
         if fault:
             rows.append(dict(id=mutant, unit=line["unit"], kind=line["kind"], file=line["file"],
                              line=line["line"], operator=fault[0], old=line["text"].strip(),
