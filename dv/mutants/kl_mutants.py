@@ -272,8 +272,12 @@ def prove(row, copy):
     work.mkdir(parents=True)
     read = [f"read_slang {' '.join(str(tree / name) for name in sources)} --top {top}\n"
             f"prep -top {top}\n" for tree in (ROOT, copy)]
-    (work / "proof.eqy").write_text(f"[gold]\n{read[0]}\n[gate]\n{read[1]}\n[strategy sby]\n"
-                                    "use sby\ndepth 5\nengine smtbmc bitwuzla\n")
+    # Both strategies are k-induction to depth 5 on the same partitions. sat runs inside one yosys
+    # per partition and takes a fraction of a second where sby takes seconds, so sby only gets the
+    # partitions that sat cannot take (memories) or leaves unproven.
+    (work / "proof.eqy").write_text(f"[gold]\n{read[0]}\n[gate]\n{read[1]}\n"
+                                    "[strategy sat]\nuse sat\ndepth 5\n\n"
+                                    "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc bitwuzla\n")
     with open(work / "eqy.log", "w") as log:
         try:
             return subprocess.run(["eqy", "-f", "proof.eqy", "-d", "run"], cwd=work, stdout=log,
