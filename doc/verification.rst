@@ -384,5 +384,12 @@ snapshots against ``kl_top``'s model on the scene that the correlator's model sa
      - ``make xcorr-monitor-score``, ``chain-monitor-check`` (its first 16 windows checked event by
        event against the model)
 
-The correlator is not yet in ``make coverage``, ``make formal`` or ``make mutants``, it has no cover
+``make mutants`` holds ten rows for the correlator (M34 to M43), five in control logic and five in
+data, drawn from its sequencer, lanes, monitor and register file by the same script, seed and
+operators as the rows of ``kl_top``. Each row runs ``make xcorr-quick``, which is the ``random``,
+``code_switch``, ``laser_stop``, ``mon_flag``, ``mon_window`` and ``regs`` tests on seed 1. M38 only
+widens the zero extension of one operand of the monitor's raw-excess compare, so it is proved
+equivalent on the monitor instead of being killed.
+
+The correlator is not yet in ``make coverage`` or ``make formal``, it has no cover
 points in this plan, and it has not been synthesized by ``make synth`` or laid out by ``make pnr``.
