@@ -425,5 +425,11 @@ reset with events in the lanes, the index wrapping, and a strobe at the edge of 
 at the index. The harness, its helper invariants and the planted faults that each proof catches are
 described in the section "Correlator" of the formal proofs' README.
 
-The correlator is not yet in ``make coverage`` or ``make mutants``, it has no cover points in this
-plan, and it has not been synthesized by ``make synth`` or laid out by ``make pnr``.
+``make mutants`` holds ten rows for the correlator (M34 to M43), five in control logic and five in
+data, drawn from its sequencer, lanes, monitor and register file by the same script, seed and
+operators as the rows of ``kl_top``. Each row runs ``make xcorr-quick``, which is the ``random``,
+``code_switch``, ``laser_stop``, ``mon_flag``, ``mon_window`` and ``regs`` tests on seed 1. M38 only
+widens the zero extension of one operand of the monitor's raw-excess compare, so it is proved
+equivalent on the monitor instead of being killed.
+
+The correlator is not yet in ``make coverage``, and it has no cover points in this plan.
