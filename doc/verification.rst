@@ -25,8 +25,8 @@ The bound checkers in ``rtl/chk`` hold the concurrent assertions on handshakes, 
 the token queue and the keep guard, and they run in every simulation. The unit testbenches in
 ``dv/unit`` check the accumulator, Coates pipeline, echo finder, weather classifier, ingest unit and
 register file against models of their own, written from the specification. The proofs in ``formal``
-cover the accumulator at 2 lanes and 16 bins, and the frame sequencer with its token queue against an
-abstract formatter.
+cover the accumulator at 2 lanes and 16 bins, the frame sequencer with its token queue against an
+abstract formatter, and the correlator's event path and code sequence (section `Correlator`_).
 
 A top-level test is run as ``make top-NAME.SEED`` on seeds 1 and 2, and as ``make top-min-NAME.SEED``
 in the minimal build where the table says so. ``weather`` runs on the weather seeds and feeds
