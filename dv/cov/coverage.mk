@@ -1,4 +1,5 @@
-# Line, branch and cover point coverage of the RTL with Verilator over the unit and top-level tests
+# Line, branch and cover point coverage of the RTL with Verilator over the unit, top-level and
+# correlator tests
 
 COV_MK := $(lastword $(MAKEFILE_LIST))
 
@@ -21,15 +22,22 @@ COV_VFLAGS ?= --binary --timing --timescale 1ns/1ps --coverage-line --coverage-u
 COV_MIN_PARAMS ?= $(or $(subst -G ,-G,$(MIN_PARAMS)),-GPILEUP_EN=0 -GWEATHER_EN=0 -GSNAPSHOT_EN=0)
 COV_CHECK_FLAGS ?= $(CHECK_FLAGS)
 
-# Runs: the top-level list of the Makefile (min- runs use the minimal build) and every unit
+# Runs: the top-level list of the Makefile (min- runs use the minimal build), every unit and the
+# correlator's list
 COV_TOP_RUNS  ?= $(or $(TOP_RUNS),$(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s))))
 COV_UNITS     ?= $(UNITS)
+COV_XC_RUNS   ?= $(XC_RUNS)
 COV_RUN_DIRS   = $(addprefix $(COV_DIR)/run/top-,$(COV_TOP_RUNS)) \
                  $(addprefix $(COV_DIR)/run/unit-,$(COV_UNITS)) \
-                 $(if $(filter ingest,$(COV_UNITS)),$(COV_DIR)/run/unit-ingest-backpressure)
+                 $(if $(filter ingest,$(COV_UNITS)),$(COV_DIR)/run/unit-ingest-backpressure) \
+                 $(addprefix $(COV_DIR)/run/xcorr-,$(COV_XC_RUNS))
+
+# Blocks scored against the target each on its own, as NAME=FILELIST
+COV_BLOCKS    ?= kl_top=$(or $(RTL_F),rtl/kl.f) kl_xcorr=$(or $(XCORR_F),rtl/xcorr/kl_xcorr.f)
 
 COV_SOURCES := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv rtl/*/*/*.f rtl/*/*/*.sv)
 COV_TB_SRC  := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
+COV_XTB_SRC := $(wildcard dv/xtb/*.sv dv/xtb/*.svh dv/xtb/*.f)
 
 .PHONY: coverage cov-clean
 
@@ -42,7 +50,7 @@ coverage:
 	-$(MAKE) --no-print-directory -k -f $(COV_MAIN_MK) -f $(COV_MK) -j$(COV_JOBS) \
 	  $(addsuffix /status,$(COV_RUN_DIRS))
 	$(PYTHON) dv/cov/kl_cov.py --out $(COV_DIR) --target $(COV_TARGET) \
-	  --exclusions dv/cov/exclusions.txt --filelist $(or $(RTL_F),rtl/kl.f) \
+	  --exclusions dv/cov/exclusions.txt $(addprefix --block ,$(COV_BLOCKS)) \
 	  --verilator-coverage $(VERILATOR_COV) --start-file $(COV_DIR)/start --plan $(COV_PLAN) \
 	  $(COV_RUN_DIRS)
 
@@ -58,6 +66,11 @@ $(COV_DIR)/model/top/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_MK)
 $(COV_DIR)/model/top-min/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_MK)
 	@rm -rf $(@D); mkdir -p $(@D)
 	$(VERILATOR) $(COV_VFLAGS) $(COV_MIN_PARAMS) --top-module kl_tb -Mdir $(@D) -o sim -f $(TB_F) \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+$(COV_DIR)/model/xcorr/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_XTB_SRC) $(COV_MK)
+	@rm -rf $(@D); mkdir -p $(@D)
+	$(VERILATOR) $(COV_VFLAGS) --top-module kl_xc_tb -Mdir $(@D) -o sim -f $(or $(XC_F),dv/xtb/xtb.f) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 $(COV_DIR)/model/unit-%/sim: $(COV_SOURCES) $(COV_MK) $(wildcard dv/unit/*/*)
@@ -92,6 +105,25 @@ $(COV_DIR)/run/top-min-%/status: $(COV_DIR)/model/top-min/sim cov-force
 
 $(COV_DIR)/run/top-%/status: $(COV_DIR)/model/top/sim cov-force
 	$(call cov_top_run,$(@D),top,$(basename $*),$(subst .,,$(suffix $*)))
+
+# A correlator run is judged like make xcorr-NAME.SEED: its PASS line, then the model's check
+$(COV_DIR)/run/xcorr-%/status: $(COV_DIR)/model/xcorr/sim cov-force
+	@dir=$(@D); name=$*; test=$${name%.*}; seed=$${name##*.}; \
+	rm -rf $$dir; mkdir -p $$dir; \
+	$(COV_DIR)/model/xcorr/sim +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$$dir/coverage.dat +test=$$test +seed=$$seed \
+	  +scene=$$dir/scene.txt > $$dir/sim.log 2>&1; echo $$? > $$dir/sim.rc; \
+	if [ "$$(cat $$dir/sim.rc)" != 0 ] || ! grep -q "kl_xc_tb: PASS" $$dir/sim.log; then \
+	  verdict=FAIL; \
+	elif $(PYTHON) dv/model/kl_xcorr_check.py --scene $$dir/scene.txt \
+	     --report $$dir/check.txt > $$dir/check.log 2>&1; then \
+	  verdict=PASS; \
+	elif echo " $(XC_KNOWN_FAIL) " | grep -q " $$name "; then \
+	  verdict=KNOWN; \
+	else \
+	  verdict=CHECK-FAIL; \
+	fi; \
+	echo $$verdict > $$dir/status; echo "coverage run xcorr-$$name: $$verdict"
 
 # $(1) run directory, $(2) unit, $(3) extra plusargs
 define cov_unit_run

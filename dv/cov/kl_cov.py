@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Merge the runs' Verilator coverage, score the RTL's lines and branches against the target and
-check the test plan's cover points."""
+"""Merge the runs' Verilator coverage, score each block's lines and branches against the target
+and check the test plan's cover points."""
 
 import argparse
 import re
@@ -15,6 +15,8 @@ HEADER = "# SystemC::Coverage-3\n"
 EXCLUDED_DIRS = ("rtl/chk/", "rtl/mem/sim/")
 CHECKER_DIR = "rtl/chk/"
 POINT_NAME = re.compile(r"``(c_[a-z0-9_]+)``")
+# ``c_name_0`` to ``c_name_15`` names every point of the numbered family
+POINT_RANGE = re.compile(r"``(c_[a-z0-9_]*?)([0-9]+)`` to ``\1([0-9]+)``")
 UNREACHABLE_TITLE = "Unreachable cover points"
 USABLE = ("PASS", "KNOWN")
 SHOWN_GAPS = 15
@@ -26,7 +28,8 @@ def parse_args():
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--exclusions", type=Path, required=True)
-    parser.add_argument("--filelist", type=Path, required=True)
+    parser.add_argument("--block", action="append", required=True, metavar="NAME=FILELIST",
+                        help="a block scored on its own, from the files its list names")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--start-file", type=Path)
     parser.add_argument("--plan", type=Path, required=True, help="test plan naming the cover points")
@@ -101,7 +104,7 @@ def is_branch(fields):
     return fields.get("t") == "branch" or fields.get("o", "block") != "block"
 
 
-# Units from the file lists: the list that names a file, or its folder for the top list
+# Units from the file lists: the list that names a file, or its folder for the block's own list
 def unit_map(filelist, root_list=None, units=None):
     units = {} if units is None else units
     root_list = root_list or filelist
@@ -113,10 +116,28 @@ def unit_map(filelist, root_list=None, units=None):
         elif raw.endswith(".sv"):
             if filelist == root_list:
                 folder = Path(raw).parent.name
-                units[raw] = "top" if folder == "rtl" else folder
+                units.setdefault(raw, "top" if folder == "rtl" else folder)
             else:
-                units[raw] = filelist.stem
+                units.setdefault(raw, filelist.stem)
     return units
+
+
+def read_blocks(specs):
+    blocks, owner, units = [], {}, {}
+    for spec in specs:
+        name, _, filelist = spec.partition("=")
+        if not name or not filelist:
+            sys.exit(f"kl_cov: block {spec!r} is not NAME=FILELIST")
+        blocks.append(name)
+        for source, unit in unit_map(Path(filelist)).items():
+            owner.setdefault(source, name)
+            units.setdefault(source, unit)
+    return blocks, owner, units
+
+
+def is_declarations(name):
+    # Interfaces and packages hold no statements that Verilator counts
+    return name.endswith(("_if.sv", "_pkg.sv"))
 
 
 def read_exclusions(path):
@@ -155,9 +176,16 @@ def read_plan(path):
     lines = path.read_text(encoding="utf-8").splitlines()
     named = []
     for text in lines:
-        for name in POINT_NAME.findall(text):
-            if name not in named:
-                named.append(name)
+        found = []
+        for match in POINT_NAME.finditer(text):
+            found.append((match.start(), [match.group(1)]))
+        for match in POINT_RANGE.finditer(text):
+            stem, first, last = match.group(1), int(match.group(2)), int(match.group(3))
+            found.append((match.start(), [f"{stem}{number}" for number in range(first, last + 1)]))
+        for _, names in sorted(found):
+            for name in names:
+                if name not in named:
+                    named.append(name)
     waived, errors = {}, []
     inside = False
     for index, text in enumerate(lines):
@@ -280,36 +308,45 @@ def main():
             else:
                 uncovered_branches[name].append((line, location[2], location[4]))
 
-    units = unit_map(args.filelist)
-    files = sorted(set(line_hits) | set(branch_tally),
-                   key=lambda name: (units.get(name, Path(name).parent.name), name))
-    silent = sorted(name for name in units if is_rtl(name) and name not in files
-                         and not name.startswith("rtl/core/"))
+    # A file that no block's list names counts with the first block
+    blocks, owner, units = read_blocks(args.block)
 
-    # Per file and per unit
-    unit_rows = defaultdict(lambda: [0, 0, 0, 0])
-    width = max(len(name) for name in files)
-    say(f"{'unit':<8} {'file':<{width}} {'lines':>18} {'branches':>18}")
+    def block_of(name):
+        return owner.get(name, blocks[0])
+
+    files = sorted(set(line_hits) | set(branch_tally),
+                   key=lambda name: (blocks.index(block_of(name)),
+                                     units.get(name, Path(name).parent.name), name))
+    silent = sorted(name for name in owner if is_rtl(name) and name not in files
+                    and not is_declarations(name))
+
+    # Per file, per unit and per block
+    unit_rows = {block: defaultdict(lambda: [0, 0, 0, 0]) for block in blocks}
+    width = max([len(name) for name in files] + [4])
+    say(f"{'block':<9} {'unit':<8} {'file':<{width}} {'lines':>18} {'branches':>18}")
     for name in files:
         unit = units.get(name, Path(name).parent.name)
         line_total = len(line_hits[name])
         line_hit = sum(1 for count in line_hits[name].values() if count)
         branch_hit, branch_total = branch_tally[name]
-        row = unit_rows[unit]
+        row = unit_rows[block_of(name)][unit]
         row[0] += line_hit
         row[1] += line_total
         row[2] += branch_hit
         row[3] += branch_total
-        say(f"{unit:<8} {name:<{width}} {cell(line_hit, line_total)} "
+        say(f"{block_of(name):<9} {unit:<8} {name:<{width}} {cell(line_hit, line_total)} "
             f"{cell(branch_hit, branch_total)}")
     say()
-    say(f"{'unit':<8} {'lines':>18} {'branches':>18}")
-    totals = [0, 0, 0, 0]
-    for unit in sorted(unit_rows):
-        row = unit_rows[unit]
-        totals = [total + value for total, value in zip(totals, row)]
-        say(f"{unit:<8} {cell(row[0], row[1])} {cell(row[2], row[3])}")
-    say(f"{'total':<8} {cell(totals[0], totals[1])} {cell(totals[2], totals[3])}")
+    say(f"{'block':<9} {'unit':<8} {'lines':>18} {'branches':>18}")
+    block_totals = {}
+    for block in blocks:
+        totals = [0, 0, 0, 0]
+        for unit in sorted(unit_rows[block]):
+            row = unit_rows[block][unit]
+            totals = [total + value for total, value in zip(totals, row)]
+            say(f"{block:<9} {unit:<8} {cell(row[0], row[1])} {cell(row[2], row[3])}")
+        say(f"{block:<9} {'total':<8} {cell(totals[0], totals[1])} {cell(totals[2], totals[3])}")
+        block_totals[block] = totals
 
     # Uncovered ranges, largest first
     listing = []
@@ -382,9 +419,21 @@ def main():
         elapsed = time.time() - int(args.start_file.read_text().strip())
         say(f"run time: {elapsed / 60:.1f} min")
 
-    line_pct = percent(totals[0], totals[1])
-    branch_pct = percent(totals[2], totals[3])
-    met = line_pct >= args.target and branch_pct >= args.target
+    # Each block against the target on its own. A block with no coverage point has no data.
+    met = True
+    for block in blocks:
+        totals = block_totals[block]
+        if totals[1] == 0:
+            met = False
+            say(f"coverage of {block}: no data, target {args.target:g}%: missed")
+            continue
+        line_pct = percent(totals[0], totals[1])
+        branch_pct = percent(totals[2], totals[3])
+        block_met = line_pct >= args.target and branch_pct >= args.target
+        met = met and block_met
+        say(f"coverage of {block}: lines {line_pct:.1f}% ({totals[0]}/{totals[1]}), branches "
+            f"{branch_pct:.1f}% ({totals[2]}/{totals[3]}), target {args.target:g}%: "
+            + ("met" if block_met else "missed"))
     covered = not missed and not cover_errors
     ok = met and covered and not problems and not exclusion_errors
     verdict = "met" if met else "missed"
@@ -392,8 +441,7 @@ def main():
         verdict = "met, but cover points are missed or wrong"
     elif not ok and met:
         verdict = "met, but inputs are missing or exclusions are wrong"
-    say(f"coverage: lines {line_pct:.1f}% ({totals[0]}/{totals[1]}), branches {branch_pct:.1f}% "
-        f"({totals[2]}/{totals[3]}), target {args.target:g}%: {verdict}")
+    say(f"coverage, {args.target:g}% in every block: {verdict}")
     (args.out / "report.txt").write_text("\n".join(report) + "\n", encoding="utf-8")
     return 0 if ok else 1
 
