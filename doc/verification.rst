@@ -42,7 +42,7 @@ Cover points
 Cover points are ``cover property`` statements in the bound modules ``rtl/chk/kl_*_cov.sv``. Each is
 named by its label, which is the name used in the tables below. ``make coverage`` counts them with
 Verilator over every top-level run of both builds, every unit testbench,
-and the ingest testbench's backpressure run. It fails when a point named in this plan is not hit or
+the ingest testbench's backpressure run and every run of the correlator's testbench. It fails when a point named in this plan is not hit or
 has no data, and when a checker declares a point that the plan does not name. The script takes the
 names from this file, so the tables are the list of points. A point that no test can reach must be
 listed under `Unreachable cover points`_ with its reason, and the script then fails if it is hit
@@ -384,5 +384,77 @@ snapshots against ``kl_top``'s model on the scene that the correlator's model sa
      - ``make xcorr-monitor-score``, ``chain-monitor-check`` (its first 16 windows checked event by
        event against the model)
 
-The correlator is not yet in ``make coverage``, ``make formal`` or ``make mutants``, it has no cover
-points in this plan, and it has not been synthesized by ``make synth`` or laid out by ``make pnr``.
+``make coverage`` scores the correlator as a block of its own, beside ``kl_top``. Its testbench is
+built again under Verilator, each run of the correlator's list is judged as ``make xcorr-NAME.SEED``
+judges it, and the files of ``rtl/xcorr/kl_xcorr.f`` must reach the target for lines and for
+branches by themselves, whatever ``kl_top``'s figures are. The chained runs are left out because the
+correlator's own runs already reach every line and every branch but one. That one is a monitor bin
+held at 65,535, which needs more than 65,535 samples in one bin of one window.
+
+The cover points below are bound into ``kl_xcorr`` by ``kl_xcorr_cov``. An early drop is counted on
+each lane separately, so ``c_xc_early_drop_0`` to ``c_xc_early_drop_15`` are sixteen points. We take
+the laser as stopped once 128 edges have passed without a strobe, which is longer than the shot
+period of every running laser in ``laser_stop``. The tests named are those whose coverage runs hit
+the point on seeds 1 and 2.
+
+.. list-table:: Correlator cover points
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - cover point
+     - condition
+     - tests
+   * - ``c_xc_early_drop_0`` to ``c_xc_early_drop_15``
+     - An event before our pulse is dropped as early, one point per lane
+     - every test but ``saturate``, which runs with coding off
+   * - ``c_xc_parity_passed``
+     - An event with a parity error leaves untouched
+     - every test but ``saturate``
+   * - ``c_xc_delay_span_max``
+     - A strobe with coding on takes the largest delay of the span, 2^span - 1 with a span of 1 or
+       more
+     - ``strobe_rate``, ``random``, ``code_switch``, ``laser_stop``, ``regs``, ``reset_mid``
+   * - ``c_xc_index_wrap``
+     - A strobe steps the sequence index from 255 to 0
+     - ``strobe_rate``, ``mon_window``
+   * - ``c_xc_code_on_strobe``
+     - ``CTRL`` switches coding on at a strobe's edge
+     - ``strobe_rate``, ``reset_mid``, ``random``
+   * - ``c_xc_code_off_strobe``
+     - ``CTRL`` switches coding off at a strobe's edge
+     - ``code_switch``, ``strobe_rate``
+   * - ``c_xc_table_shown_strobe``
+     - A table write to the entry on the code port at a strobe's edge, coding on
+     - ``code_switch``, ``reset_mid``
+   * - ``c_xc_table_next_strobe``
+     - A table write at a strobe's edge to the entry that the strobe moves the index to, coding on
+     - ``code_switch``, ``reset_mid``
+   * - ``c_xc_ctrl_laser_stopped``
+     - A ``CTRL`` write with coding on and no strobe for 128 edges
+     - ``laser_stop``, ``random``, ``code_switch``
+   * - ``c_xc_mon_all_lanes``
+     - The monitor takes a sample while all 16 lanes offer one
+     - ``strobe_rate``, ``random``, ``mon_window``, ``reset_mid``
+   * - ``c_xc_mon_flag``
+     - A window ends flagged
+     - ``mon_flag``, ``mon_window``, ``strobe_rate``, ``reset_mid``, ``random``, ``regs``,
+       ``laser_stop``
+   * - ``c_xc_mon_noflag``
+     - A window ends without a flag
+     - ``mon_noflag``, ``mon_window`` and every other test but ``shot_ids``, ``saturate`` and
+       ``mon_flag``
+   * - ``c_xc_count_saturate``
+     - A statistics counter reaches 65,535
+     - ``saturate``
+   * - ``c_xc_count_hold``
+     - An increment meets a statistics counter at 65,535 and is held
+     - ``saturate``
+   * - ``c_xc_reset_mid_traffic``
+     - ``rst_n`` falls with events or a strobe in the last cycle
+     - ``reset_mid``
+   * - ``c_xc_apb_first_setup``, ``c_xc_apb_first_access``
+     - A setup phase, or an access phase that waited through reset, at the first edge after reset
+     - ``reset_mid``
+
+The correlator is not yet in ``make formal`` or ``make mutants``, and it has not been synthesized by
+``make synth`` or laid out by ``make pnr``.
