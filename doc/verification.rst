@@ -430,7 +430,7 @@ the point on seeds 1 and 2.
      - A table write at a strobe's edge to the entry that the strobe moves the index to, coding on
      - ``code_switch``, ``reset_mid``
    * - ``c_xc_ctrl_laser_stopped``
-     - A ``CTRL`` write with coding on and no strobe for 128 edges
+     - A ``CTRL`` write with coding on while the laser is stopped
      - ``laser_stop``, ``random``, ``code_switch``
    * - ``c_xc_mon_all_lanes``
      - The monitor takes a sample while all 16 lanes offer one
