@@ -13,11 +13,13 @@ COV_PLAN      ?= doc/verification.rst
 VERILATOR     ?= verilator
 VERILATOR_COV ?= verilator_coverage
 
-# One model per build, compiled at -O2 or lower for the host's generic architecture. Every
-# variable without an initializer, memories included, starts from the run's seed.
+# One model per build, compiled for the host's generic architecture. Every variable without an
+# initializer, memories included, starts from the run's seed. The code that runs once (constructors
+# and the table of coverage points) is compiled without optimization, because at -O1 that one
+# function took longer to compile than the rest of the model.
 COV_VFLAGS ?= --binary --timing --timescale 1ns/1ps --coverage-line --coverage-user --assert --x-initial unique \
-              -Wno-fatal -Wno-lint -Wno-style --build-jobs $(COV_JOBS) \
-              -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+              -Wno-fatal -Wno-lint -Wno-style --build-jobs $(COV_JOBS) dv/cov/tb_coverage_off.vlt \
+              -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COV_MIN_PARAMS ?= $(or $(subst -G ,-G,$(MIN_PARAMS)),-GPILEUP_EN=0 -GWEATHER_EN=0 -GSNAPSHOT_EN=0)
 COV_CHECK_FLAGS ?= $(CHECK_FLAGS)
 

@@ -506,6 +506,29 @@ module kl_tb #(
              snap_check.snapshots, u_dut.u_hist_mon.responses, latency_max);
   endtask
 
+  // Test processes
+  // Every test runs in an initial block of its own that starts when the reset sequence is done.
+  // The coverage simulator inlines every task into the process that calls it, and one process
+  // holding all tests took it over ten minutes to compile.
+  bit test_go = 1'b0;
+  bit test_done = 1'b0;
+  int tests_started = 0;
+
+  `define KL_TEST(NAME) \
+    initial begin \
+      wait (test_go); \
+      if (test_name == `"NAME`") begin \
+        tests_started++; \
+        test_``NAME(); \
+        test_done = 1'b1; \
+      end \
+    end
+
+  `KL_TEST(smoke)
+  `KL_TEST(frames)
+  `KL_TEST(burst)
+  `KL_TEST(skip)
+
   // Test groups
   `include "kl_tests_weather.svh"
   `include "kl_tests_control.svh"
@@ -514,7 +537,6 @@ module kl_tb #(
   `include "kl_tests_cover.svh"
 
   initial begin
-    bit    handled;
     string scene_name;
     string rec_name;
     string snap_name;
@@ -565,21 +587,10 @@ module kl_tb #(
     rst_n = 1'b1;
     wait_init_done();
 
-    case (test_name)
-      "smoke":  test_smoke();
-      "frames": test_frames();
-      "burst":  test_burst();
-      "skip":   test_skip();
-      default: begin
-        handled = 0;
-        run_weather_test(test_name, handled);
-        if (!handled) run_control_test(test_name, handled);
-        if (!handled) run_corner_test(test_name, handled);
-        if (!handled) run_stress_test(test_name, handled);
-        if (!handled) run_cover_test(test_name, handled);
-        if (!handled) $fatal(1, "unknown test %s", test_name);
-      end
-    endcase
+    test_go = 1'b1;
+    @(posedge clk);
+    if (tests_started != 1) $fatal(1, "unknown test %s", test_name);
+    wait (test_done);
     finish_test();
 
     if (SNAPSHOT_EN == 0 && snap_sink.accepted != 0) begin

@@ -1331,18 +1331,12 @@ task automatic test_regs();
   ctl_expect_drop_counters();
 endtask
 
-task automatic run_control_test(string name, output bit handled);
-  handled = 1;
-  case (name)
-    "overrun_apb": test_overrun_apb();
-    "overrun_release": test_overrun_release();
-    "one_shot": test_one_shot();
-    "token_five": test_token_five();
-    "run_max": test_run_max();
-    "enable_clear": test_enable_clear();
-    "snap_stall": test_snap_stall();
-    "reset_mid": test_reset_mid();
-    "regs": test_regs();
-    default: handled = 0;
-  endcase
-endtask
+`KL_TEST(overrun_apb)
+`KL_TEST(overrun_release)
+`KL_TEST(one_shot)
+`KL_TEST(token_five)
+`KL_TEST(run_max)
+`KL_TEST(enable_clear)
+`KL_TEST(snap_stall)
+`KL_TEST(reset_mid)
+`KL_TEST(regs)

@@ -994,18 +994,12 @@ task automatic test_worst_time();
   end
 endtask
 
-task automatic run_corner_test(string name, output bit handled);
-  handled = 1;
-  case (name)
-    "zero_loss":     test_zero_loss();
-    "ids":           test_ids();
-    "parity_all":    test_parity_all();
-    "hot":           test_hot();
-    "window_limits": test_window_limits();
-    "sun_pileup":    test_sun_pileup();
-    "range_limits":  test_range_limits();
-    "ranging":       test_ranging();
-    "worst_time":    test_worst_time();
-    default:         handled = 0;
-  endcase
-endtask
+`KL_TEST(zero_loss)
+`KL_TEST(ids)
+`KL_TEST(parity_all)
+`KL_TEST(hot)
+`KL_TEST(window_limits)
+`KL_TEST(sun_pileup)
+`KL_TEST(range_limits)
+`KL_TEST(ranging)
+`KL_TEST(worst_time)

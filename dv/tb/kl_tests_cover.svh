@@ -282,12 +282,6 @@ task automatic test_span_limit();
   $display("kl_tb: frame 0 planned to close at a span of %0d", span_max);
 endtask
 
-task automatic run_cover_test(string name, output bit handled);
-  handled = 1;
-  case (name)
-    "reset_apb": test_reset_apb();
-    "bank_freed": test_bank_freed();
-    "span_limit": test_span_limit();
-    default: handled = 0;
-  endcase
-endtask
+`KL_TEST(reset_apb)
+`KL_TEST(bank_freed)
+`KL_TEST(span_limit)

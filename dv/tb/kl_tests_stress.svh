@@ -546,12 +546,6 @@ task automatic test_stress_regs();
   stress_run(profile);
 endtask
 
-task automatic run_stress_test(string name, output bit handled);
-  handled = 1;
-  case (name)
-    "stress_frames": test_stress_frames();
-    "stress_overrun": test_stress_overrun();
-    "stress_regs": test_stress_regs();
-    default: handled = 0;
-  endcase
-endtask
+`KL_TEST(stress_frames)
+`KL_TEST(stress_overrun)
+`KL_TEST(stress_regs)

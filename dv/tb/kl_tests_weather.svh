@@ -415,14 +415,8 @@ task automatic test_night_rain();
   check_weather_counters();
 endtask
 
-task automatic run_weather_test(string name, output bit handled);
-  handled = 1;
-  case (name)
-    "weather":    test_weather();
-    "fog_target": test_fog_target();
-    "fog_merge":  test_fog_merge();
-    "rain_first": test_rain_first();
-    "night_rain": test_night_rain();
-    default:      handled = 0;
-  endcase
-endtask
+`KL_TEST(weather)
+`KL_TEST(fog_target)
+`KL_TEST(fog_merge)
+`KL_TEST(rain_first)
+`KL_TEST(night_rain)
