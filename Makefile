@@ -99,7 +99,8 @@ CHECK_FLAGS := --rms-limit 0.1 --latency-limit 34000
 TOP_RUNS  := $(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s))) $(EXTRA_RUNS) \
              $(foreach s,$(WEATHER_SEEDS),weather.$(s)) \
              $(foreach t,$(MIN_TESTS),$(foreach s,$(SEEDS),min-$(t).$(s)))
-top: $(addprefix top-,$(TOP_RUNS))
+LONG_RUNS := $(filter run_max.% weather.%,$(TOP_RUNS))
+top: $(addprefix top-,$(LONG_RUNS) $(filter-out $(LONG_RUNS),$(TOP_RUNS)))
 
 # $(1) run name, $(2) extra simulator options
 define top_run

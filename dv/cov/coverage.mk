@@ -26,7 +26,9 @@ COV_CHECK_FLAGS ?= $(CHECK_FLAGS)
 # Runs: the top-level list of the Makefile (min- runs use the minimal build) and every unit
 COV_TOP_RUNS  ?= $(or $(TOP_RUNS),$(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s))))
 COV_UNITS     ?= $(UNITS)
-COV_RUN_DIRS   = $(addprefix $(COV_DIR)/run/top-,$(COV_TOP_RUNS)) \
+# The longest runs come first, so that they start as soon as their model is built
+COV_LONG_RUNS ?= $(filter run_max.% weather.%,$(COV_TOP_RUNS))
+COV_RUN_DIRS   = $(addprefix $(COV_DIR)/run/top-,$(COV_LONG_RUNS) $(filter-out $(COV_LONG_RUNS),$(COV_TOP_RUNS))) \
                  $(addprefix $(COV_DIR)/run/unit-,$(COV_UNITS)) \
                  $(if $(filter ingest,$(COV_UNITS)),$(COV_DIR)/run/unit-ingest-backpressure)
 
@@ -51,18 +53,18 @@ coverage:
 cov-clean:
 	rm -rf $(COV_DIR)
 
-# Models
+# Models. The default build's model is built first and alone, because its runs are the longest.
 $(COV_DIR)/model/top/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_MK)
 	@rm -rf $(@D); mkdir -p $(@D)
 	$(VERILATOR) $(COV_VFLAGS) --top-module kl_tb -Mdir $(@D) -o sim -f $(TB_F) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
-$(COV_DIR)/model/top-min/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_MK)
+$(COV_DIR)/model/top-min/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_MK) | $(COV_DIR)/model/top/sim
 	@rm -rf $(@D); mkdir -p $(@D)
 	$(VERILATOR) $(COV_VFLAGS) $(COV_MIN_PARAMS) --top-module kl_tb -Mdir $(@D) -o sim -f $(TB_F) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
-$(COV_DIR)/model/unit-%/sim: $(COV_SOURCES) $(COV_MK) $(wildcard dv/unit/*/*)
+$(COV_DIR)/model/unit-%/sim: $(COV_SOURCES) $(COV_MK) $(wildcard dv/unit/*/*) | $(COV_DIR)/model/top/sim
 	@rm -rf $(@D); mkdir -p $(@D)
 	$(VERILATOR) $(COV_VFLAGS) --top-module $(call unit_top,$*) -Mdir $(@D) -o sim \
 	  -f dv/unit/$*/files.f > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
