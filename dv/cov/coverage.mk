@@ -14,11 +14,13 @@ COV_PLAN      ?= doc/verification.rst
 VERILATOR     ?= verilator
 VERILATOR_COV ?= verilator_coverage
 
-# One model per build, compiled at -O2 or lower for the host's generic architecture. Every
-# variable without an initializer, memories included, starts from the run's seed.
+# One model per build, compiled for the host's generic architecture. Every variable without an
+# initializer, memories included, starts from the run's seed. The code that runs once (constructors
+# and the table of coverage points) is compiled without optimization, because at -O1 that one
+# function took longer to compile than the rest of the model.
 COV_VFLAGS ?= --binary --timing --timescale 1ns/1ps --coverage-line --coverage-user --assert --x-initial unique \
-              -Wno-fatal -Wno-lint -Wno-style --build-jobs $(COV_JOBS) \
-              -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+              -Wno-fatal -Wno-lint -Wno-style --build-jobs $(COV_JOBS) dv/cov/tb_coverage_off.vlt \
+              -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COV_MIN_PARAMS ?= $(or $(subst -G ,-G,$(MIN_PARAMS)),-GPILEUP_EN=0 -GWEATHER_EN=0 -GSNAPSHOT_EN=0)
 COV_CHECK_FLAGS ?= $(CHECK_FLAGS)
 
@@ -27,7 +29,9 @@ COV_CHECK_FLAGS ?= $(CHECK_FLAGS)
 COV_TOP_RUNS  ?= $(or $(TOP_RUNS),$(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s))))
 COV_UNITS     ?= $(UNITS)
 COV_XC_RUNS   ?= $(XC_RUNS)
-COV_RUN_DIRS   = $(addprefix $(COV_DIR)/run/top-,$(COV_TOP_RUNS)) \
+# The longest runs come first, so that they start as soon as their model is built
+COV_LONG_RUNS ?= $(filter run_max.% weather.%,$(COV_TOP_RUNS))
+COV_RUN_DIRS   = $(addprefix $(COV_DIR)/run/top-,$(COV_LONG_RUNS) $(filter-out $(COV_LONG_RUNS),$(COV_TOP_RUNS))) \
                  $(addprefix $(COV_DIR)/run/unit-,$(COV_UNITS)) \
                  $(if $(filter ingest,$(COV_UNITS)),$(COV_DIR)/run/unit-ingest-backpressure) \
                  $(addprefix $(COV_DIR)/run/xcorr-,$(COV_XC_RUNS))
@@ -57,23 +61,23 @@ coverage:
 cov-clean:
 	rm -rf $(COV_DIR)
 
-# Models
+# Models. The default build's model is built first and alone, because its runs are the longest.
 $(COV_DIR)/model/top/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_MK)
 	@rm -rf $(@D); mkdir -p $(@D)
 	$(VERILATOR) $(COV_VFLAGS) --top-module kl_tb -Mdir $(@D) -o sim -f $(TB_F) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
-$(COV_DIR)/model/top-min/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_MK)
+$(COV_DIR)/model/top-min/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_MK) | $(COV_DIR)/model/top/sim
 	@rm -rf $(@D); mkdir -p $(@D)
 	$(VERILATOR) $(COV_VFLAGS) $(COV_MIN_PARAMS) --top-module kl_tb -Mdir $(@D) -o sim -f $(TB_F) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
-$(COV_DIR)/model/xcorr/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_XTB_SRC) $(COV_MK)
+$(COV_DIR)/model/xcorr/sim: $(COV_SOURCES) $(COV_TB_SRC) $(COV_XTB_SRC) $(COV_MK) | $(COV_DIR)/model/top/sim
 	@rm -rf $(@D); mkdir -p $(@D)
 	$(VERILATOR) $(COV_VFLAGS) --top-module kl_xc_tb -Mdir $(@D) -o sim -f $(or $(XC_F),dv/xtb/xtb.f) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
-$(COV_DIR)/model/unit-%/sim: $(COV_SOURCES) $(COV_MK) $(wildcard dv/unit/*/*)
+$(COV_DIR)/model/unit-%/sim: $(COV_SOURCES) $(COV_MK) $(wildcard dv/unit/*/*) | $(COV_DIR)/model/top/sim
 	@rm -rf $(@D); mkdir -p $(@D)
 	$(VERILATOR) $(COV_VFLAGS) --top-module $(call unit_top,$*) -Mdir $(@D) -o sim \
 	  -f dv/unit/$*/files.f > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
