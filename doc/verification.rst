@@ -333,8 +333,8 @@ and 2.
      - ``random``
    * - Strobes in every cycle and at short random spacing, every lane busy in every cycle
      - ``strobe_rate``
-   * - Coding switched on and off, ``SEQ_CLEAR``, span and table writes at a strobe's edge and between
-       strobes (XR1)
+   * - Coding switched off at a strobe's edge and on between strobes, ``SEQ_CLEAR``, span and table
+       writes at a strobe's edge and between strobes (XR1)
      - ``code_switch``
    * - ``CTRL`` and table writes with the laser stopped and running, then a restart (XR5)
      - ``laser_stop``
@@ -342,8 +342,7 @@ and 2.
      - ``shot_ids``
    * - A forwarded counter saturating, a clear at the edge that would saturate ``SHOT_COUNT``
      - ``saturate``
-   * - Monitor windows with an uncoded pulsed source (flagged) and without one (not flagged), every
-       lane valid at a sample
+   * - Monitor windows with an uncoded pulsed source (flagged) and without one (not flagged)
      - ``mon_flag``, ``mon_noflag``
    * - Window length changed in a window, ``WINDOW`` 0, ``MON_EN`` cleared in a window, latches read
        around the window's end, samples at the raw and de-hopped limits
