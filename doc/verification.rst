@@ -310,6 +310,11 @@ pile-up correction, weather confirmation and the snapshot port is not run. No co
 strobe held back behind a full run, so ``run_max`` checks the held strobes from its register reads
 and records.
 
+In the correlator, only two of the 32 lane counters are driven to saturation (one forwarded and one
+early counter in ``saturate_all``), since the other lanes' counters are copies of the same logic and
+each would add about a million events to a run. The monitor's 24-bit totals never saturate in a test,
+because that takes about 16.7 million samples. The chained runs are not in ``make coverage``.
+
 Correlator
 ----------
 
