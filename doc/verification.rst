@@ -440,8 +440,7 @@ equivalent on the monitor instead of being killed.
 built again under Verilator, each run of the correlator's list is judged as ``make xcorr-NAME.SEED``
 judges it, and the files of ``rtl/xcorr/kl_xcorr.f`` must reach the target for lines and for
 branches by themselves, whatever ``kl_top``'s figures are. The chained runs are left out because the
-correlator's own runs already reach every line and every branch but one. That one is a monitor bin
-held at 65,535, which needs more than 65,535 samples in one bin of one window.
+correlator's own runs already reach every line and every branch that Verilator scores in it.
 
 The cover points below are bound into ``kl_xcorr`` by ``kl_xcorr_cov``. An early drop is counted on
 each lane separately, so ``c_xc_early_drop_0`` to ``c_xc_early_drop_15`` are sixteen points. We take
@@ -458,52 +457,53 @@ the point on seeds 1 and 2.
      - tests
    * - ``c_xc_early_drop_0`` to ``c_xc_early_drop_15``
      - An event before our pulse is dropped as early, one point per lane
-     - every test but ``saturate``, which runs with coding off
+     - every test but ``saturate``, ``saturate_all`` and ``mon_bin_max``, and ``saturate_all`` on
+       lanes 0 and 5
    * - ``c_xc_parity_passed``
      - An event with a parity error leaves untouched
-     - every test but ``saturate``
+     - every test but ``saturate``, ``irq_corners``, ``saturate_all`` and ``mon_bin_max``
    * - ``c_xc_delay_span_max``
      - A strobe with coding on takes the largest delay of the span, 2^span - 1 with a span of 1 or
        more
-     - ``strobe_rate``, ``random``, ``code_switch``, ``laser_stop``, ``regs``, ``reset_mid``
+     - ``random``, ``strobe_rate``, ``code_switch``, ``laser_stop``, ``regs``, ``reset_mid``,
+       ``span_edges``, ``seq_corners``, ``irq_corners``, ``reset_edges``
    * - ``c_xc_index_wrap``
      - A strobe steps the sequence index from 255 to 0
-     - ``strobe_rate``, ``mon_window``
+     - ``strobe_rate``, ``mon_window``, ``seq_corners``, ``irq_corners``, ``saturate_all``
    * - ``c_xc_code_on_strobe``
      - ``CTRL`` switches coding on at a strobe's edge
-     - ``strobe_rate``, ``reset_mid``, ``random``
+     - ``random``, ``strobe_rate``, ``reset_mid``, ``seq_corners``, ``reset_edges``
    * - ``c_xc_code_off_strobe``
      - ``CTRL`` switches coding off at a strobe's edge
-     - ``code_switch``, ``strobe_rate``
+     - ``strobe_rate``, ``code_switch``, ``seq_corners``
    * - ``c_xc_table_shown_strobe``
      - A table write to the entry on the code port at a strobe's edge, coding on
-     - ``code_switch``, ``reset_mid``
+     - ``code_switch``, ``reset_mid``, ``seq_corners``
    * - ``c_xc_table_next_strobe``
      - A table write at a strobe's edge to the entry that the strobe moves the index to, coding on
-     - ``code_switch``, ``reset_mid``
+     - ``code_switch``, ``reset_mid``, ``seq_corners``
    * - ``c_xc_ctrl_laser_stopped``
      - A ``CTRL`` write with coding on while the laser is stopped
-     - ``laser_stop``, ``random``, ``code_switch``
+     - ``random``, ``code_switch``, ``laser_stop``, ``span_edges``, ``reset_edges``
    * - ``c_xc_mon_all_lanes``
      - The monitor takes a sample while all 16 lanes offer one
-     - ``strobe_rate``, ``random``, ``mon_window``, ``reset_mid``
+     - ``random``, ``strobe_rate``, ``mon_window``, ``reset_mid``, ``seq_corners``, ``mon_pointer``
    * - ``c_xc_mon_flag``
      - A window ends flagged
-     - ``mon_flag``, ``mon_window``, ``strobe_rate``, ``reset_mid``, ``random``, ``regs``,
-       ``laser_stop``
+     - ``random``, ``strobe_rate``, ``laser_stop``, ``mon_flag``, ``mon_window``, ``regs``,
+       ``reset_mid``, ``span_edges``, ``irq_corners``, ``saturate_all``, ``mon_bin_max``
    * - ``c_xc_mon_noflag``
      - A window ends without a flag
-     - ``mon_noflag``, ``mon_window`` and every other test but ``shot_ids``, ``saturate`` and
-       ``mon_flag``
+     - every test but ``shot_ids``, ``saturate`` and ``mon_flag``
    * - ``c_xc_count_saturate``
      - A statistics counter reaches 65,535
-     - ``saturate``
+     - ``saturate``, ``saturate_all``
    * - ``c_xc_count_hold``
      - An increment meets a statistics counter at 65,535 and is held
-     - ``saturate``
+     - ``saturate``, ``saturate_all``
    * - ``c_xc_reset_mid_traffic``
      - ``rst_n`` falls with events or a strobe in the last cycle
-     - ``reset_mid``
+     - ``reset_mid``, ``reset_edges``
    * - ``c_xc_apb_first_setup``, ``c_xc_apb_first_access``
      - A setup phase, or an access phase that waited through reset, at the first edge after reset
-     - ``reset_mid``
+     - ``reset_mid`` and ``reset_edges`` (setup), ``reset_mid`` (access)
