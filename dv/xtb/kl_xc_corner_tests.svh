@@ -770,6 +770,7 @@ task automatic test_reset_edges();
     longint unsigned ready;
     longint unsigned done_edge;
     longint unsigned points[8];
+    logic slverr;
 
     // Traffic at full settings
     load_table(0, 32);
@@ -832,10 +833,11 @@ task automatic test_reset_edges();
     done_edge = edge_count;
     @(posedge clk);
     if (apb_bus.pready !== 1'b1) report_error("pready low for a setup phase at the first edge");
-    $fwrite(scene_fd, "xapb %0d %03h %08h f %0d\n", done_edge, XC_CTRL, ctrl_value(1, 0, 10),
-            apb_bus.pslverr);
+    slverr = apb_bus.pslverr;
     @(negedge clk);
     apb.idle();
+    $fwrite(scene_fd, "xapb %0d %03h %08h f %0d\n", done_edge, XC_CTRL, ctrl_value(1, 0, 10),
+            slverr);
     if (done_edge != ready + 1) $fatal(1, "first access ended at edge %0d", done_edge);
 
     // Strobes of ready and ready + 1 saw CODE_EN at 0, that of ready + 2 stepped the index

@@ -4,21 +4,18 @@ module kl_xc_tb;
   import kl_tb_pkg::*;
 
   localparam realtime HalfPeriod = 1.5ns;
+  localparam realtime DriveDelay = HalfPeriod / 2;
   localparam int Lanes = XC_LANES;
   localparam int TsW = XC_TS_W;
   localparam int ResetEdges = 8;
   localparam int DrainEdges = 16;
 
-  // Clock, reset and edge count
-  logic            clk;
+  // Clock, reset and edge count. The clock starts low without a falling edge at time 0, which
+  // some simulators would show to the driver and others not.
+  logic            clk = 1'b0;
   logic            rst_n;
-  longint unsigned edge_count;
+  longint unsigned edge_count = 0;
   longint unsigned edge_limit = 64'd50_000;
-
-  initial begin
-    clk = 1'b0;
-    edge_count = 0;
-  end
 
   always #(HalfPeriod) clk = ~clk;
 
@@ -70,8 +67,9 @@ module kl_xc_tb;
       .irq_o        (irq)
   );
 
-  // Models
+  // Models. The test thread draws from rng, the driver, plant and TDC from streams of their own.
   kl_rng                 rng;
+  kl_rng                 drive_rng;
   kl_rng                 plant_rng;
   kl_tdc                 tdc;
   kl_apb_master          apb;
@@ -121,21 +119,23 @@ module kl_xc_tb;
   } aimed_event_t;
   aimed_event_t aimed_events[$];
 
-  // Inputs change at the falling edge, so each is sampled at the next rising edge
+  // Inputs change a quarter period after the falling edge, so the driver always sees what the
+  // test thread changed at that edge, whatever order the simulator wakes the two in
   always @(negedge clk) begin
+    #(DriveDelay);
     if (tdc != null) drive_inputs(edge_count);
     if (edge_count > edge_limit) $fatal(1, "watchdog: edge %0d reached", edge_count);
   end
 
   function automatic int random_stamp(int delay);
-    real pick = rng.uniform();
+    real pick = drive_rng.uniform();
     int  stamp;
-    if (pick < early_share && delay > 0) return rng.below(8 * delay);
+    if (pick < early_share && delay > 0) return drive_rng.below(8 * delay);
     if (pick < early_share + boundary_share) begin
-      stamp = 8 * delay + rng.below(5) - 2;
+      stamp = 8 * delay + drive_rng.below(5) - 2;
       return (stamp < 0) ? 0 : stamp;
     end
-    return rng.below(1 << TsW);
+    return drive_rng.below(1 << TsW);
   endfunction
 
   function automatic bit is_forced(longint unsigned edge_index);
@@ -149,11 +149,11 @@ module kl_xc_tb;
   endfunction
 
   function automatic logic [7:0] pick_id();
-    real pick = rng.uniform();
+    real pick = drive_rng.uniform();
     logic [7:0] id = next_id;
-    if (pick < skip_chance) id = next_id + 8'(1 + rng.below(5));
+    if (pick < skip_chance) id = next_id + 8'(1 + drive_rng.below(5));
     else if (pick < skip_chance + repeat_chance) id = next_id - 8'd1;
-    else if (pick < skip_chance + repeat_chance + id_error_chance) id = 8'(rng.below(256));
+    else if (pick < skip_chance + repeat_chance + id_error_chance) id = 8'(drive_rng.below(256));
     next_id = id + 8'd1;
     return id;
   endfunction
@@ -189,14 +189,14 @@ module kl_xc_tb;
 
     // Laser: the driver fires with the port value of the strobe's cycle
     strobe_in = 1'b0;
-    id_in = 8'(rng.next());
+    id_in = 8'(drive_rng.next());
     forced = is_forced(edge_index);
     if (forced || (laser_on && edge_index >= next_strobe)) begin
-      int period = period_min + rng.below(period_max - period_min + 1);
+      int period = period_min + drive_rng.below(period_max - period_min + 1);
       fired_delay = int'(code_delay);
       shots_fired++;
       id = pick_id();
-      if (forced || !rng.chance(lost_chance)) begin
+      if (forced || !drive_rng.chance(lost_chance)) begin
         strobe_in = 1'b1;
         id_in = id;
         $fwrite(scene_fd, "strobe %0d %0d\n", edge_index, id);
@@ -218,12 +218,12 @@ module kl_xc_tb;
     end
     if (sat_lane >= 0 && tdc.next_free[sat_lane] <= edge_index) begin
       if (sat_first == 0) sat_first = edge_index;
-      tdc.push(sat_lane, edge_index, 8 * 700 + rng.below(800), 1'b0);
+      tdc.push(sat_lane, edge_index, 8 * 700 + drive_rng.below(800), 1'b0);
     end
     if (fill_rate > 0.0) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (tdc.next_free[lane] > edge_index || !rng.chance(fill_rate)) continue;
-        tdc.push(lane, edge_index, random_stamp(fired_delay), rng.chance(parity_rate));
+        if (tdc.next_free[lane] > edge_index || !drive_rng.chance(fill_rate)) continue;
+        tdc.push(lane, edge_index, random_stamp(fired_delay), drive_rng.chance(parity_rate));
       end
     end
     tdc.drive(edge_index, scene_fd, valid, stamps, parity);
@@ -234,8 +234,9 @@ module kl_xc_tb;
 
   // Outputs at kl_top's sampling edge, and the port values as they change
   bit                 reset_before = 1'b0;
-  logic [DELAY_W-1:0] logged_delay = 'x;
-  logic               logged_irq = 1'bx;
+  logic [DELAY_W-1:0] logged_delay = '0;
+  logic               logged_irq = 1'b0;
+  bit                 logged_once = 1'b0;
   bit                 logging = 1'b0;
 
   always @(posedge clk) begin
@@ -263,13 +264,14 @@ module kl_xc_tb;
         end
       end
       if (strobe_out === 1'b1) $fwrite(scene_fd, "xstrobe %0d %0d\n", edge_count, id_out);
-      if (code_delay !== logged_delay)
+      if (!logged_once || code_delay !== logged_delay)
         $fwrite(scene_fd, "xdelay %0d %0d\n", edge_count, code_delay);
-      if (irq !== logged_irq) $fwrite(scene_fd, "xirq %0d %0d\n", edge_count, irq);
+      if (!logged_once || irq !== logged_irq) $fwrite(scene_fd, "xirq %0d %0d\n", edge_count, irq);
     end
     if (logging) begin
       logged_delay = code_delay;
       logged_irq   = irq;
+      logged_once  = 1'b1;
     end
     logging      = logging || rst_n === 1'b0;
     reset_before = rst_n !== 1'b1;
@@ -304,6 +306,8 @@ module kl_xc_tb;
   task automatic raw_access(bit write, logic [11:0] address, logic [31:0] data, logic [3:0] strobe,
                             logic [2:0] prot);
     longint unsigned done_edge;
+    logic [31:0] read_data;
+    logic slverr;
     @(negedge clk);
     apb_bus.psel = 1'b1;
     apb_bus.penable = 1'b0;
@@ -317,15 +321,18 @@ module kl_xc_tb;
     done_edge = edge_count;
     @(posedge clk);
     if (apb_bus.pready !== 1'b1) report_error($sformatf("APB wait state at edge %0d", done_edge));
-    if (write) begin
-      $fwrite(scene_fd, "xapb %0d %03h %08h %01h %0d\n", done_edge, address, data, strobe,
-              apb_bus.pslverr);
-    end else begin
-      $fwrite(scene_fd, "xread %0d %03h %08h %0d\n", done_edge, address, apb_bus.prdata,
-              apb_bus.pslverr);
-    end
+    read_data = apb_bus.prdata;
+    slverr = apb_bus.pslverr;
+
+    // Logged at the next falling edge, since lines written at a rising edge would mix with the
+    // monitor's in an order that each simulator picks
     @(negedge clk);
     apb.idle();
+    if (write) begin
+      $fwrite(scene_fd, "xapb %0d %03h %08h %01h %0d\n", done_edge, address, data, strobe, slverr);
+    end else begin
+      $fwrite(scene_fd, "xread %0d %03h %08h %0d\n", done_edge, address, read_data, slverr);
+    end
   endtask
 
   // A write whose access phase ends at the given edge
@@ -439,6 +446,8 @@ module kl_xc_tb;
     longint unsigned first;
     longint unsigned last;
     longint unsigned done_edge;
+    logic [31:0] read_data;
+    logic slverr;
     bit write = rng.chance(0.5);
     logic [11:0] address = write ? XC_CTRL : any_address();
     logic [31:0] data = write ? ctrl_value(1, 1, 8) : '0;
@@ -509,14 +518,15 @@ module kl_xc_tb;
       end
     end
     if (kind != 0) begin
-      if (write) begin
-        $fwrite(scene_fd, "xapb %0d %03h %08h f %0d\n", done_edge, address, data, apb_bus.pslverr);
-      end else begin
-        $fwrite(scene_fd, "xread %0d %03h %08h %0d\n", done_edge, address, apb_bus.prdata,
-                apb_bus.pslverr);
-      end
+      read_data = apb_bus.prdata;
+      slverr = apb_bus.pslverr;
       @(negedge clk);
       apb.idle();
+      if (write) begin
+        $fwrite(scene_fd, "xapb %0d %03h %08h f %0d\n", done_edge, address, data, slverr);
+      end else begin
+        $fwrite(scene_fd, "xread %0d %03h %08h %0d\n", done_edge, address, read_data, slverr);
+      end
     end
   endtask
 
@@ -559,6 +569,7 @@ module kl_xc_tb;
     apb = new(apb_bus, master_fd);
     apb.idle();
     tdc = new(rng.fork_stream());
+    drive_rng = rng.fork_stream();
     foreach (tau_ns[lane]) tau_ns[lane] = 20 + rng.below(1900);
 
     $fwrite(scene_fd, "seed %0d\n", seed);
