@@ -876,3 +876,132 @@ task automatic test_reset_edges();
     end
   end
 endtask
+
+// Accesses whose access phase waits through the end of a reset of one to four edges, set up at
+// any edge of the reset: reads of a register whose reset value is not 0 and of unmapped offsets,
+// refused writes of every kind and an accepted CTRL write
+function automatic logic [11:0] unmapped_address();
+  case (rng.below(4))
+    0: return 12'h01c;
+    1: return 12'(12'h034 + 4 * rng.below(51));
+    2: return 12'(12'h180 + 4 * rng.below(160));
+    default: return 12'(12'h800 + 4 * rng.below(512));
+  endcase
+endfunction
+
+function automatic logic [11:0] read_only_address();
+  logic [11:0] picks[8] = '{
+      XC_STATUS,
+      XC_SHOT_COUNT,
+      XC_MON_COUNT,
+      XC_MON_RAW,
+      XC_MON_DEHOP,
+      XC_MON_RAW_TOTAL,
+      XC_MON_EXCESS,
+      XC_FWD_BASE
+  };
+  logic [11:0] address = picks[rng.below(8)];
+  if (address == XC_FWD_BASE) address += 12'(4 * rng.below(2 * Lanes));
+  return address;
+endfunction
+
+task automatic test_reset_access();
+  edge_limit = 64'd40_000;
+  fill_rate = 0.3;
+  parity_rate = 0.02;
+  early_share = 0.1;
+  echo_chance = 0.5;
+  start_laser(5, 40);
+
+  for (int round = 0; round < 24; round++) begin
+    int kind = round % 6;
+    int hold = 1 + (round / 6) % 4;
+    bit write = kind >= 2;
+    logic [11:0] address;
+    logic [31:0] data = 32'(rng.next());
+    logic [3:0] strobe = 4'hf;
+    bit error_expected = 1'b1;
+    logic [31:0] read_expected = '0;
+    logic [31:0] ctrl_after = '0;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned setup;
+    longint unsigned done_edge;
+
+    // State that the reset must clear
+    load_table(0, 8);
+    write_reg(XC_IRQ_ENABLE, 32'hf);
+    write_reg(XC_MON_CFG, mon_cfg_value(1 + rng.below(3), 32, 0));
+    write_reg(XC_CTRL, ctrl_value(1, 1, 8));
+    run_for(100 + rng.below(100), 0.1, 0.0);
+
+    case (kind)
+      0: begin
+        address = XC_MON_CFG;
+        read_expected = MON_CFG_RESET;
+        error_expected = 1'b0;
+      end
+      1: address = unmapped_address();
+      2: address = read_only_address();
+      3: begin
+        address = XC_CTRL;
+        strobe = 4'(rng.below(15));
+      end
+      4: begin
+        address = XC_CTRL;
+        data = ctrl_value(1, rng.chance(0.5), rng.below(16));
+        ctrl_after = data;
+        error_expected = 1'b0;
+      end
+      default: address = unmapped_address();
+    endcase
+    if (!write) strobe = 4'h0;
+
+    // Setup phase at any edge of the reset, access phase up to the edge after its end
+    @(negedge clk);
+    first = edge_count;
+    last  = first + 64'(hold - 1);
+    setup = first + 64'(rng.below(hold));
+    rst_n = 1'b0;
+    $fwrite(scene_fd, "xreset %0d %0d\n", first, last);
+    wait_edge(setup);
+    apb_bus.psel = 1'b1;
+    apb_bus.penable = 1'b0;
+    apb_bus.pwrite = write;
+    apb_bus.paddr = address;
+    apb_bus.pwdata = write ? data : '0;
+    apb_bus.pstrb = strobe;
+    apb_bus.pprot = 3'(rng.below(8));
+    @(negedge clk);
+    apb_bus.penable = 1'b1;
+    wait_edge(last + 1);
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (apb_bus.pready !== 1'b0) report_error($sformatf("pready high at edge %0d", last + 1));
+
+    @(negedge clk);
+    done_edge = edge_count;
+    @(posedge clk);
+    if (apb_bus.pready !== 1'b1) report_error($sformatf("pready low at edge %0d", done_edge));
+    if (write) begin
+      $fwrite(scene_fd, "xapb %0d %03h %08h %01h %0d\n", done_edge, address, data, strobe,
+              apb_bus.pslverr);
+    end else begin
+      $fwrite(scene_fd, "xread %0d %03h %08h %0d\n", done_edge, address, apb_bus.prdata,
+              apb_bus.pslverr);
+    end
+    if (apb_bus.pslverr !== error_expected || (!write && apb_bus.prdata !== read_expected)) begin
+      report_error($sformatf(
+                   "%s of %03h across a %0d-edge reset: pslverr %b data %08h, expected %b %08h",
+                   write ? "write" : "read", address, hold, apb_bus.pslverr, apb_bus.prdata,
+                   error_expected, read_expected));
+    end
+    @(negedge clk);
+    apb.idle();
+
+    expect_reg(XC_CTRL, 32'hffff_ffff, ctrl_after, "CTRL after the access across the reset");
+    expect_reg(XC_MON_CFG, 32'hffff_ffff, MON_CFG_RESET,
+               "MON_CFG after the access across the reset");
+  end
+endtask
+

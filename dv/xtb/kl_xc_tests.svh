@@ -442,6 +442,7 @@ task automatic run_test(string name);
     "saturate_all": test_saturate_all();
     "reset_edges": test_reset_edges();
     "mon_bin_max": test_mon_bin_max();
+    "reset_access": test_reset_access();
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
