@@ -132,7 +132,7 @@ top-%:
 # with the model. A run named in XC_KNOWN_FAIL is reported but does not fail the target.
 XC_TESTS := random strobe_rate code_switch laser_stop shot_ids saturate mon_flag mon_noflag \
             mon_window regs reset_mid span_edges seq_corners irq_corners mon_pointer \
-            saturate_all reset_edges mon_bin_max reset_access
+            saturate_all reset_edges mon_bin_max reset_access mon_empty
 XC_KNOWN_FAIL :=
 XC_F := dv/xtb/xtb.f
 XC_DUT := kl_xcorr kl_xc_seq kl_xc_lane kl_xc_monitor kl_xc_regs

@@ -1005,3 +1005,73 @@ task automatic test_reset_access();
   end
 endtask
 
+// One-shot windows in turn with samples in a known raw and de-hopped bin, and with no sample in
+// one or both histograms: no events, only events that cannot give a sample (parity error, early,
+// past the raw limit), or only raw times whose de-hopped time is past 2,048 ns
+task automatic test_mon_empty();
+  int latched[4] = '{0, 0, 0, 0};
+  int filled[4];
+  longint unsigned at;
+  edge_limit = 64'd40_000;
+
+  // D is 64 ns on every entry used: de-hopped times run from raw time 512, and raw times from
+  // 16,896 to 17,407 are in raw bin 33 with a de-hopped time past 2,048 ns
+  for (int entry = 0; entry < 128; entry++) put_entry(entry, 32'(64 + 256 * rng.below(4)));
+  write_reg(XC_MON_CFG, mon_cfg_value(1, rng.below(256), 0));
+  put_ctrl(1, 1, 8, 1, 0);
+
+  for (int round = 0; round <= 48; round++) begin
+    int kind = (round % 2 == 0) ? 0 : 1 + (round / 2) % 3;
+    int count = 1 + rng.below(5);
+
+    // The strobe ends the open window and opens the next one
+    at = edge_count + 6;
+    forced_strobes.push_back(at);
+    case (kind)
+      0: begin
+        int bin = 2 + rng.below(62);
+        for (int index = 0; index < count; index++) begin
+          tdc.push(rng.below(Lanes), at + 64'(2 + 2 * index), 512 + 256 * bin + rng.below(256),
+                   1'b0);
+        end
+        filled = '{count | ((2 + bin) >> 1) << 16, count | bin << 16, count, count};
+      end
+      1: filled = '{0, 0, 0, 0};
+      2: begin
+        for (int index = 0; index < count; index++) begin
+          int stamp;
+          bit bad_parity = 0;
+          case (rng.below(3))
+            0: begin
+              stamp = 512 + rng.below(8 * (LISTEN_NS + 256) - 512);
+              bad_parity = 1;
+            end
+            1: stamp = rng.below(512);
+            default: stamp = 8 * (LISTEN_NS + 256) + rng.below(TIME_MAX - 8 * (LISTEN_NS + 256));
+          endcase
+          tdc.push(rng.below(Lanes), at + 64'(2 + 2 * index), stamp, bad_parity);
+        end
+        filled = '{0, 0, 0, 0};
+      end
+      default: begin
+        for (int index = 0; index < count; index++) begin
+          tdc.push(rng.below(Lanes), at + 64'(2 + 2 * index), 16_896 + rng.below(512), 1'b0);
+        end
+        filled = '{count | 33 << 16, 0, count, 0};
+      end
+    endcase
+
+    // The window ended by this strobe was latched at edge at + 6
+    wait_edge(at + 7);
+    if (round > 0) begin
+      expect_reg(XC_MON_RAW, 32'h003f_ffff, 32'(latched[0]), "raw peak and bin");
+      expect_reg(XC_MON_DEHOP, 32'h003f_ffff, 32'(latched[1]), "de-hopped peak and bin");
+      expect_reg(XC_MON_RAW_TOTAL, 32'hff_ffff, 32'(latched[2]), "raw total");
+      expect_reg(XC_MON_DEHOP_TOTAL, 32'hff_ffff, 32'(latched[3]), "de-hopped total");
+      read_reg(XC_MON_EXCESS, data_scratch);
+    end
+    latched = filled;
+    while (!tdc.idle()) @(negedge clk);
+    wait_edge(edge_count + 4);
+  end
+endtask

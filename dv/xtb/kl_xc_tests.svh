@@ -443,6 +443,7 @@ task automatic run_test(string name);
     "reset_edges": test_reset_edges();
     "mon_bin_max": test_mon_bin_max();
     "reset_access": test_reset_access();
+    "mon_empty":   test_mon_empty();
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
