@@ -388,6 +388,15 @@ and 2.
        edge, every register and table entry back at its reset value, and the delay still 0 before
        the first strobe while the port shows an entry
      - ``reset_edges``
+   * - Accesses whose access phase waits through the end of a reset of one to four edges, set up at
+       any edge of it: a read of ``MON_CFG``, whose reset value is not 0, reads and writes of
+       unmapped offsets, writes to read-only registers and with a partial strobe, and an accepted
+       ``CTRL`` write, each response checked and ``CTRL`` and ``MON_CFG`` read back
+     - ``reset_access``
+   * - One-shot windows in turn, one with its samples in a known raw and de-hopped bin, the next
+       with no sample in either histogram (no events, or only parity errors, early events and times
+       past the raw limit) or with raw samples only, each window's peaks, bins and totals checked
+     - ``mon_empty``
 
 The chained testbench (``dv/chain``) runs the correlator in front of ``kl_top`` on one plant, at the
 system settings of the specification for a 256 ns span. Our laser fires each shot at the strobe plus
@@ -435,6 +444,19 @@ operators as the rows of ``kl_top``. Each row runs ``make xcorr-quick``, which i
 ``code_switch``, ``laser_stop``, ``mon_flag``, ``mon_window`` and ``regs`` tests on seed 1. M38 only
 widens the zero extension of one operand of the monitor's raw-excess compare, so it is proved
 equivalent on the monitor instead of being killed.
+
+We also probed the correlator's testbench beyond those rows with 68 one-line faults, applied to
+copies of the RTL and spread over the sequencer (14), the lanes (13), the monitor (23) and the
+register file (18), in control and in data lines. Besides the operators of the mutant rows they
+include slips a designer makes: an edge or bound off by one, a missing reset, a wrong field bit and
+two requests at one edge taken in the wrong order. Each fault ran the whole list on seeds 1 and 2,
+and ``chain-smoke.1`` where the list passed. 58 were killed at once. Seven of the ten survivors
+cannot change any output at the shipped size. Two were gaps, which ``reset_access`` and
+``mon_empty`` now close: an access phase that waited through reset lost its error response and
+read data when it completed, and a window with no sample reported the peak bin of the window
+before it. The one fault left is the saturation of the monitor's totals at 2^24 - 1. Reaching it
+takes a window of more than 16.7 million samples, which is far beyond the length of any run in the
+list, so it stays unkilled.
 
 ``make coverage`` scores the correlator as a block of its own, beside ``kl_top``. Its testbench is
 built again under Verilator, each run of the correlator's list is judged as ``make xcorr-NAME.SEED``
