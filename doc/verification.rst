@@ -449,9 +449,9 @@ We also probed the correlator's testbench beyond those rows with 68 one-line fau
 copies of the RTL and spread over the sequencer (14), the lanes (13), the monitor (23) and the
 register file (18), in control and in data lines. Besides the operators of the mutant rows they
 include slips a designer makes: an edge or bound off by one, a missing reset, a wrong field bit and
-two requests at one edge taken in the wrong order. Each fault ran the whole list on seeds 1 and 2,
-and ``chain-smoke.1`` where the list passed. 58 were killed at once. Seven of the ten survivors
-cannot change any output at the shipped size. Two were gaps, which ``reset_access`` and
+two requests at one edge taken in the wrong order. Each fault ran the correlator's whole list on
+seeds 1 and 2, and ``chain-smoke.1`` where the list passed. Of the 68, 58 were killed at once, and
+seven of the ten survivors cannot change any output at the shipped size. Two were gaps, which ``reset_access`` and
 ``mon_empty`` now close: an access phase that waited through reset lost its error response and
 read data when it completed, and a window with no sample reported the peak bin of the window
 before it. The one fault left is the saturation of the monitor's totals at 2^24 - 1. Reaching it
