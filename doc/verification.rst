@@ -451,8 +451,8 @@ register file (18), in control and in data lines. Besides the operators of the m
 include slips a designer makes: an edge or bound off by one, a missing reset, a wrong field bit and
 two requests at one edge taken in the wrong order. Each fault ran the correlator's whole list on
 seeds 1 and 2, and ``chain-smoke.1`` where the list passed. Of the 68, 58 were killed at once, and
-seven of the ten survivors cannot change any output at the shipped size. Two were gaps, which ``reset_access`` and
-``mon_empty`` now close: an access phase that waited through reset lost its error response and
+seven of the ten survivors cannot change any output at the shipped size. Two were gaps, which
+``reset_access`` and ``mon_empty`` now close: an access phase that waited through reset lost its error response and
 read data when it completed, and a window with no sample reported the peak bin of the window
 before it. The one fault left is the saturation of the monitor's totals at 2^24 - 1. Reaching it
 takes a window of more than 16.7 million samples, which is far beyond the length of any run in the
