@@ -479,31 +479,31 @@ the point on seeds 1 and 2.
      - tests
    * - ``c_xc_early_drop_0`` to ``c_xc_early_drop_15``
      - An event before our pulse is dropped as early, one point per lane
-     - every test but ``saturate``, ``saturate_all`` and ``mon_bin_max``, and ``saturate_all`` on
-       lanes 0 and 5
+     - every test but ``saturate``, ``saturate_all``, ``mon_bin_max`` and ``mon_empty`` on every lane,
+       and ``mon_empty`` on lanes 0, 1, 2, 3, 6, 10 and 13 and ``saturate_all`` on lanes 3 and 15
    * - ``c_xc_parity_passed``
      - An event with a parity error leaves untouched
      - every test but ``saturate``, ``irq_corners``, ``saturate_all`` and ``mon_bin_max``
    * - ``c_xc_delay_span_max``
      - A strobe with coding on takes the largest delay of the span, 2^span - 1 with a span of 1 or
        more
-     - ``random``, ``strobe_rate``, ``code_switch``, ``laser_stop``, ``regs``, ``reset_mid``,
-       ``span_edges``, ``seq_corners``, ``irq_corners``, ``reset_edges``
+     - every test but ``saturate``, ``mon_pointer``, ``mon_bin_max`` and ``mon_empty``
    * - ``c_xc_index_wrap``
      - A strobe steps the sequence index from 255 to 0
-     - ``strobe_rate``, ``mon_window``, ``seq_corners``, ``irq_corners``, ``saturate_all``
+     - ``random``, ``strobe_rate``, ``mon_window``, ``seq_corners``, ``irq_corners``,
+       ``saturate_all``
    * - ``c_xc_code_on_strobe``
      - ``CTRL`` switches coding on at a strobe's edge
-     - ``random``, ``strobe_rate``, ``reset_mid``, ``seq_corners``, ``reset_edges``
+     - ``seq_corners``, ``reset_edges``, ``reset_access``
    * - ``c_xc_code_off_strobe``
      - ``CTRL`` switches coding off at a strobe's edge
-     - ``strobe_rate``, ``code_switch``, ``seq_corners``
+     - ``random``, ``strobe_rate``, ``code_switch``, ``seq_corners``
    * - ``c_xc_table_shown_strobe``
      - A table write to the entry on the code port at a strobe's edge, coding on
      - ``code_switch``, ``reset_mid``, ``seq_corners``
    * - ``c_xc_table_next_strobe``
      - A table write at a strobe's edge to the entry that the strobe moves the index to, coding on
-     - ``code_switch``, ``reset_mid``, ``seq_corners``
+     - ``code_switch``, ``seq_corners``
    * - ``c_xc_ctrl_laser_stopped``
      - A ``CTRL`` write with coding on while the laser is stopped
      - ``random``, ``code_switch``, ``laser_stop``, ``span_edges``, ``reset_edges``
@@ -512,8 +512,8 @@ the point on seeds 1 and 2.
      - ``random``, ``strobe_rate``, ``mon_window``, ``reset_mid``, ``seq_corners``, ``mon_pointer``
    * - ``c_xc_mon_flag``
      - A window ends flagged
-     - ``random``, ``strobe_rate``, ``laser_stop``, ``mon_flag``, ``mon_window``, ``regs``,
-       ``reset_mid``, ``span_edges``, ``irq_corners``, ``saturate_all``, ``mon_bin_max``
+     - ``random``, ``mon_flag``, ``mon_window``, ``irq_corners``, ``mon_pointer``, ``saturate_all``,
+       ``mon_bin_max``, ``reset_access``, ``mon_empty``
    * - ``c_xc_mon_noflag``
      - A window ends without a flag
      - every test but ``shot_ids``, ``saturate`` and ``mon_flag``
@@ -525,7 +525,7 @@ the point on seeds 1 and 2.
      - ``saturate``, ``saturate_all``
    * - ``c_xc_reset_mid_traffic``
      - ``rst_n`` falls with events or a strobe in the last cycle
-     - ``reset_mid``, ``reset_edges``
+     - ``reset_mid``, ``reset_edges``, ``reset_access``
    * - ``c_xc_apb_first_setup``, ``c_xc_apb_first_access``
      - A setup phase, or an access phase that waited through reset, at the first edge after reset
-     - ``reset_mid`` and ``reset_edges`` (setup), ``reset_mid`` (access)
+     - ``reset_mid``, ``reset_edges`` (setup), ``reset_mid``, ``reset_access`` (access)
