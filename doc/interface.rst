@@ -1172,3 +1172,667 @@ Where requests meet at kl_xcorr
      - the counter reads 0
    * - reset of ``kl_xcorr`` and events in its pipeline
      - those events are lost and counted nowhere
+
+Eye-safety shot scheduler (kl_sched)
+------------------------------------
+
+``kl_sched`` decides when the laser fires. The beam is steered by a resonant MEMS mirror, and the only
+thing we learn of the mirror's angle is when its sense comparator crosses zero. ``kl_sched`` locks to
+those crossings, opens shot slots at programmed phases of the mirror period, and lets the laser fire in
+a slot only while the energy sent into the slot's angular region stays inside a budget. Every slot gives
+a strobe with a shot ID, which becomes the slot strobe of ``kl_xcorr`` and, through it, the shot strobe
+of ``kl_top``. The fire output beside the strobe tells the laser driver whether to emit. The driver
+answers each pulse with a toggle of its emission line, and ``kl_sched`` checks that every fired slot gave
+exactly one pulse and no pulse came without a slot. The block has its own synchronous reset, APB4 slave
+and interrupt, on the clock of the other two blocks.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 333 MHz, shared with ``kl_xcorr`` and ``kl_top``
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset of ``kl_sched``, active low
+   * - ``mirror_sense_i``
+     - in
+     - 1
+     - asynchronous, high while the mirror angle is positive
+   * - ``mirror_ok_i``
+     - in
+     - 1
+     - asynchronous, high while the mirror driver's amplitude control is in range
+   * - ``emit_toggle_i``
+     - in
+     - 1
+     - asynchronous, toggled by the laser driver once for every pulse it emits
+   * - ``shot_strobe_o``, ``shot_id_o``
+     - out
+     - 1, 8
+     - slot strobe and shot ID, to ``kl_xcorr``'s ``shot_strobe_i`` and ``shot_id_i``
+   * - ``fire_o``
+     - out
+     - 1
+     - the laser fires in this slot, valid with the strobe, to the laser driver
+   * - ``laser_arm_o``
+     - out
+     - 1
+     - the laser may fire at all, to the laser driver
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 1, 1, 1, 12, 32, 4, 3
+     - APB4, as at ``kl_top``
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``
+     - out
+     - 32, 1, 1
+     - APB4 response
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt
+
+Every output is a register, except ``prdata_o``, which is selected by the address registered at the
+setup phase. A strobe "at edge *E*" means that ``shot_strobe_o`` is high from edge *E* to edge *E* + 1,
+with ``shot_id_o`` and ``fire_o`` valid beside it, so ``kl_xcorr`` and the laser driver sample it at
+edge *E* + 1. ``shot_id_o`` and ``fire_o`` are 0 while the strobe is low.
+
+Connection and system settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``shot_strobe_o`` and ``shot_id_o`` drive ``kl_xcorr``'s slot strobe and ID. The laser driver samples
+``fire_o``, ``laser_arm_o`` and ``kl_xcorr``'s ``code_delay_o`` at the edge at which ``kl_xcorr``
+samples the strobe, and emits one pulse the code delay later when both ``fire_o`` and ``laser_arm_o``
+were high. It toggles ``emit_toggle_i`` a fixed latency after each pulse it emits. A strobe with fire low
+is still a shot for ``kl_xcorr`` and ``kl_top``, so the frames of ``kl_top`` stay on the slot grid, and
+``kl_top`` only gathers ambient counts in it.
+
+Software sets ``FRAME_SHOTS`` equal to ``kl_top``'s ``SHOTS_PER_FRAME``. With the three blocks enabled
+before the first strobe, group *k* of ``kl_sched``'s frame log is ``kl_top``'s frame *k*.
+
+``SLOT_MIN`` has a floor of 834 cycles in hardware (400 kHz at 333 MHz), so the shot rate never exceeds
+what ``kl_top`` is built for. With coding on, every event of a shot must reach ``kl_xcorr`` before the
+next strobe, so software must also keep
+
+    SLOT_MIN >= ceil((2,048 + span) / 3) + L_TDC + 4
+
+where the span is in ns and L_TDC is the TDC's latency in cycles. The 4 covers ``kl_xcorr``'s three
+edges and the edge of the strobe itself. At a 256 ns span and a TDC latency of 22 cycles this asks for
+794 cycles, so the floor holds it. At a 1,024 ns span it asks for 1,050. ``EMIT_WINDOW`` must cover the
+largest code delay (341 cycles at a 1,024 ns span), the driver's latency and the synchronizer, and be
+shorter than ``SLOT_MIN``.
+
+Mirror inputs and edges
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each asynchronous input goes through two synchronizer flops. A level first sampled at edge *k* is seen
+by the logic at edge *k* + 2, and everything below speaks of seen levels. The synchronizer flops and
+the registers that hold the previous seen level are not reset, so they follow their inputs during reset
+as well and the first edge after a reset sees no change that happened before it.
+
+The sense comparator chatters near a crossing, so the tracker accepts edges as follows. It keeps the
+level of the last accepted edge (the reference) and the edge at which it was accepted (*a*). At an edge
+*e* > *a* + ``BLANK`` at which the seen level differs from the reference, it accepts an edge of that
+kind at *e*: rising when the seen level is 1, falling when it is 0. Between *a* + 1 and *a* + ``BLANK``
+every change is ignored. When the tracker leaves Off or Fault for Acquire at edge *w*, the reference
+becomes the level seen at *w*, *a* becomes *w* and no edge is accepted at *w*.
+
+A period starts at every accepted rising edge. At a rising edge accepted at *e*, with the previous one
+at *r* and the falling edge between them at *f*, the period is T = *e* - *r* and its first half is
+H = *f* - *r*, both saturating at 2^27 - 1. The first rising edge after the tracker enters Acquire has
+no previous one, and measures nothing. The period is good when all three checks pass:
+
+* range: ``T_MIN`` <= T <= ``T_MAX``;
+* jump: \|T - T_prev\| <= ``T_JUMP``, where T_prev is the period measured before this one since the
+  tracker entered Acquire (the check passes when there is none);
+* duty: \|2 H - T\| <= 2 ``DUTY_TOL``.
+
+T_prev becomes T after every measured period, good or bad. A stall is an edge *e* with
+*e* - *a* >= ``EDGE_TIMEOUT`` at which no edge is accepted.
+
+Lock states
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - state
+     - behaviour
+   * - Off
+     - ``CTRL.ENABLE`` is 0. No edge is accepted and nothing is checked. Setting ``ENABLE`` by a write at
+       edge *w* enters Acquire at *w*.
+   * - Acquire
+     - Counts consecutive good periods. A bad period sets the count to 0. A stall, or mirror OK seen low,
+       sets the count to 0 and forgets the previous rising edge, so the next rising edge measures
+       nothing, and a stall also sets *a* to the stall's edge. When a good period leaves the count at
+       ``LOCK_PERIODS`` or more (0 acts as 1), the tracker enters Locked at that rising edge.
+   * - Locked
+     - The laser may fire. A bad period, a stall, mirror OK seen low or an unexpected emission enters
+       Fault at the edge at which it is found, and sets the matching ``FAULT_CAUSE`` bits.
+   * - Fault
+     - No edge is accepted. Stays until ``CTRL.FAULT_CLEAR`` is written 1 at edge *w* with ``ENABLE``
+       staying 1, which enters Acquire at *w*.
+
+Clearing ``ENABLE`` enters Off from any state at the edge of the write. ``laser_arm_o`` is high after
+every edge after which the state is Locked, so it falls at the edge at which a fault is found. The
+count of good periods saturates at 255 and reads in ``STATUS``. ``PERIOD_COUNT`` counts every accepted
+rising edge since reset, modulo 65,536, and ``PERIOD`` and ``HALF`` hold the last T and H measured.
+
+Phases and slot edges
+~~~~~~~~~~~~~~~~~~~~~
+
+A phase is a 24-bit fraction of the mirror period, from the rising edge. The period estimate T_est of
+a period that starts at the rising edge accepted at *R* is the period T measured at *R*. The edge of
+phase *p* in that period is
+
+    E(p) = R + OFFSET + floor(p x T_est / 2^24)
+
+where ``OFFSET`` is a signed cycle count that takes out the delays of the comparator and the
+synchronizer (the latter is two cycles). The formula is exact: the product has 51 bits and is
+truncated. Phases up to 2^24 are used for segment bounds, so E(2^24) = R + OFFSET + T_est.
+
+Segment table
+~~~~~~~~~~~~~
+
+The table describes one period as up to 128 segments in rising phase order. Each entry has two words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - word
+     - bits
+     - field
+   * - ``SEG_LO``
+     - [23:0]
+     - START, the phase of the segment's first slot
+   * -
+     - [29:24]
+     - REGION, the angular region (0 to 63) of the segment
+   * -
+     - [30]
+     - FIRE, the segment's slots give strobes
+   * -
+     - [31]
+     - LAST, this is the last segment of the period (entry 127 is the last in any case)
+   * - ``SEG_HI``
+     - [23:0]
+     - STEP, the phase between the segment's slots
+
+Segment *k*'s bound is the START of entry *k* + 1, or 2^24 for the last segment. Its slots lie at
+START + *i* STEP for *i* = 0, 1, 2 and so on: the first slot always, and each further slot while its
+phase is below the bound and STEP is not 0. The segment after the last one is entry 0, which only
+matters for the region of a landing window.
+
+The table has two banks, each a 128 x 64 one-port RAM. The slot planner reads only the active bank
+and APB reaches only the idle one, so no RAM port is ever shared. ``STATUS.ACTIVE_BANK`` is 0 after
+reset. Writing ``CTRL.SWAP`` requests a swap. When the state before the write's edge is not Locked, the
+banks swap at that edge. Otherwise the request is pending and the banks swap at the first rising edge
+accepted after the write's edge, or at the first edge after it at which the state before the edge is
+not Locked, whichever comes first. A second request while one is pending changes nothing.
+
+APB reaches entry *i* of the idle bank at ``SEG_LO[i]`` (0x800 + 8 *i*) and ``SEG_HI[i]`` (0x804 + 8 *i*).
+Because the RAM has no write mask, a write to ``SEG_LO[i]`` only fills a holding register, and a write to
+``SEG_HI[i]`` writes the whole entry *i* from the holding register and the written word. Software writes
+the low word first. A read of either word reads entry *i* of the idle bank at the access's setup edge.
+A read or write uses the bank that was idle before the edge at which the RAM is accessed (the setup edge
+for a read, the edge that ends the access phase for a write), so a write at the edge of a swap still lands
+in the bank that was idle before it, which is then active. The contents of the banks after reset are
+undefined until written.
+
+The walk
+~~~~~~~~
+
+The slot planner walks the active bank once per period. A walk starts at every rising edge accepted at
+an edge *R* after which the state is Locked (including the rising edge at which Locked is entered). It
+reads the bank as it stands and uses the ``OFFSET`` in effect after *R*. A walk in progress at *R* is cut
+short there, which counts one missed walk (``MISSED_COUNT``), and a new walk starts. A walk also stops,
+without a count, at the edge at which the state leaves Locked.
+
+The walk is a sequence of steps: one for every slot of a segment whose FIRE bit is set, and one for
+every segment whose FIRE bit is clear. Step 0 is ready at *R* + 16, and each later step is ready 16
+edges after the edge at which the step before it resolved. A step resolves as follows, with *K* its
+ready edge, *E* the slot's edge and *L* the edge of the last strobe of any kind (none after reset):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case, checked in this order
+     - outcome
+   * - a segment with FIRE clear
+     - resolves at *K*. It starts a group completion if a group is partly filled (see Frame groups)
+   * - a slot while a group is being completed
+     - spacing skip at *K*
+   * - a slot with *E* < *K*
+     - late, at *K*
+   * - a slot with *E* - *L* < SLOT_MIN
+     - spacing skip, at *K*
+   * - any other slot
+     - waits, and gives a strobe at *E*, which resolves it at *E*
+   * - a slot still waiting at a rising edge accepted at or before *E*
+     - the walk is cut short (one missed walk), no strobe
+
+SLOT_MIN is max(``SLOT_MIN``, 834) as in effect before *K*. While Locked the settings in effect only
+change at rising edges, so a walk uses one set of them from *R* on. The walk ends when the last step of the last
+segment has resolved. Late and spacing skips count in ``LATE_COUNT`` and ``SPACING_COUNT``, and
+each kind of skip sets ``IRQ_STATUS.SKIP``.
+
+For example, with T_est = 166,500 (a 2 kHz mirror), ``OFFSET`` = -4, the walk starting at *R* = 10,000
+and segment 0 with START 0x010000 and STEP 0x00E000: step 0 is ready at 10,016 and its slot lies at
+10,000 - 4 + floor(65,536 x 166,500 / 16,777,216) = 10,646, so it strobes at 10,646. Step 1 is ready at
+10,662 and its slot, at phase 0x01E000, lies at 10,000 - 4 + 1,219 = 11,215, which is 569 edges after the
+last strobe, below the floor of 834, so it is a spacing skip at 10,662. Step 2 is ready at 10,678 and its
+slot at phase 0x02C000 lies at 11,784, 1,138 edges after the last strobe, so it strobes at 11,784.
+
+Strobes and fire
+~~~~~~~~~~~~~~~~
+
+Every strobe carries the next shot ID, which is 0 for the first strobe after reset and steps by one
+(modulo 256) at every strobe of any kind. A slot's strobe fires (``fire_o`` high) exactly when the
+state is Locked both before and after its edge and its credits permit it (see Energy governor). A slot
+strobe with fire low is denied and counts in ``DENIED_COUNT``, setting ``IRQ_STATUS.DENIED``, whether
+the credits or a state change at its edge denied it. ``STROBE_COUNT`` counts every strobe,
+``FIRED_COUNT`` the fired ones and ``FILL_COUNT`` the strobes of group completions.
+
+Frame groups
+~~~~~~~~~~~~
+
+Strobes are counted in groups. A group starts at the first strobe after reset or after the previous
+group ended, and takes its size F from ``FRAME_SHOTS`` as in effect before that edge (0 acts as 1). It ends at
+its F-th strobe, at whose edge its frame-log entry is pushed. A group is partly filled while it holds
+from 1 to F - 1 strobes.
+
+A run of firing slots can stop in the middle of a group. When a segment with FIRE clear resolves, or
+the state leaves Locked (a fault, or ``ENABLE`` cleared), at an edge *t* after which a group is partly
+filled and no completion is running, a group completion starts. It gives strobes with fire low at the first
+edges *e* > *t* with *e* - *L* >= SLOT_MIN (SLOT_MIN as above, in effect before *e*), one after another,
+until the group ends. A completion runs on in every state, so a fault or a disable does not stop it,
+and walk slots that come while it runs are spacing skips. Every group's first strobe is a walk slot.
+
+The frame log is a FIFO of 16 entries. Each entry holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - field
+     - meaning
+   * - GROUP
+     - group number, 0 for the first group after reset, one per group, modulo 65,536
+   * - PERIOD
+     - ``PERIOD_COUNT`` after the edge of the group's first strobe
+   * - FIRST_PHASE
+     - phase of the group's first strobe
+   * - FIRED, DENIED, FILLED
+     - the group's fired slot strobes, denied slot strobes and completion strobes, which add up to F
+   * - END
+     - 0 the group filled with slots, 1 completed after a segment with FIRE clear, 2 after a fault,
+       3 after ``ENABLE`` was cleared
+
+The head entry reads in ``LOG_GROUP``, ``LOG_PHASE`` and ``LOG_COUNTS``, and writing ``CTRL.LOG_POP``
+removes it. A push sets ``IRQ_STATUS.LOG``. A push into a full log, with no pop at the same edge, is
+lost, counts in ``LOG_OVERFLOW_COUNT`` and sets ``IRQ_STATUS.LOG_OVERFLOW``. A pop of an empty log does
+nothing.
+
+Energy governor
+~~~~~~~~~~~~~~~
+
+Every region *r* (0 to 63) has a signed credit C_r and the field has a global credit C_g, all 26-bit two's
+complement and 0 after reset. The governor's settings are ``PULSE_ENERGY``, ``REFILL_PERIOD``,
+``REGION_CAP``, ``REGION_REFILL`` (the same for every region), ``GLOBAL_CAP`` and ``GLOBAL_REFILL``.
+
+A refill tick counter is 0 after reset. At each edge, if it is at least ``REFILL_PERIOD`` - 1 (a value of
+0 acts as 1), the edge is a tick and the counter becomes 0, otherwise it counts up by one. The period
+compared is the one in effect before the edge.
+
+A walk slot of segment *k* at edge *E* lands somewhere in its landing window from *E* to *E* +
+``LANDING_WINDOW``, because the pulse leaves up to the largest code delay after the strobe. It belongs to
+two regions when *E* + ``LANDING_WINDOW`` >= E(bound of segment *k*) and the next segment (entry 0 after
+the last) has another REGION. The slot is permitted when, for its region (both, if two) and for the
+field,
+
+    min(C, CAP) >= PULSE_ENERGY
+
+with C the credit before edge *E* and CAP and ``PULSE_ENERGY`` in effect after it. A fired slot
+charges ``PULSE_ENERGY`` to each of its regions and to the field at *E*. An unexpected emission found at
+edge *e* charges ``PULSE_ENERGY`` at *e* to the region or regions of the last fired strobe before *e*
+(none after reset) and to the field.
+
+At every edge each credit goes through three steps, with the settings in effect after the edge:
+
+1. clip: C = min(C, CAP);
+2. refill, at a tick: C = min(C + REFILL, CAP);
+3. charge: C = C - PULSE_ENERGY for each charge at this edge (at most two, a fired slot and an unexpected
+   emission), saturating at -2^25.
+
+A lowered cap therefore takes effect on the credit at the edge at which it takes effect, and a refill at
+the edge of a slot does not count towards that slot's permit.
+
+The bound. Take any edges *a* < *b* and one region (or the field). Let CAP_a be its cap in effect after
+*a*, R the sum of the refills of the ticks in (*a*, *b*], and U the energy of the unexpected emissions
+charged to it in (*a*, *b*]. The energy of the fired slots charged to it at edges in (*a*, *b*] is at
+most CAP_a + R. The energy that reaches it is at most CAP_a + R + U, as long as every pulse lands in its
+slot's charged region or regions. Both follow because the credit never exceeds the cap after any edge,
+a slot fires only while its clipped credit holds ``PULSE_ENERGY``, and a fired slot therefore never
+takes a credit below 0 by itself.
+
+Emission windows
+~~~~~~~~~~~~~~~~
+
+An emission is a change of the seen level of ``emit_toggle_i`` from one edge to the next. A fired strobe at
+edge *E* opens a window that holds the emissions at edges *E* + 1 to *E* + ``EMIT_WINDOW`` (0 acts as 1).
+A later fired strobe at *E'* closes it at *E'*, so an emission at *E'* still belongs to the earlier window.
+The first emission in a window is expected. A window that closes without one counts a missing emission
+(``MISSING_COUNT``, ``IRQ_STATUS.MISSING``) at its closing edge, and nothing is refunded. Every other
+emission is unexpected: it counts in ``UNEXPECTED_COUNT``, sets ``IRQ_STATUS.UNEXPECTED``, is charged as
+above, and enters Fault when the state is Locked. ``EMIT_COUNT`` counts every emission.
+
+Faults
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - cause (``FAULT_CAUSE`` bit)
+     - found at
+     - outcome
+   * - RANGE (0), JUMP (1), DUTY (2)
+     - the rising edge that measured the bad period
+     - Fault from that edge while Locked; the count restarts while Acquiring
+   * - STALL (3)
+     - *a* + ``EDGE_TIMEOUT``
+     - as above
+   * - MIRROR_OK (4)
+     - every edge at which mirror OK is seen low
+     - as above
+   * - UNEXPECTED (5)
+     - the edge of the unexpected emission
+     - Fault from that edge while Locked; counted and charged in every state
+
+From the edge at which a fault is found no slot fires, including a slot at that same edge, and the laser
+is disarmed. ``FAULT_CAUSE`` gets every cause found at the edge that entered Fault, and keeps them until
+``FAULT_CLEAR`` is written, in any state. The group completion still runs.
+
+A mirror that stops is only seen as a stall ``EDGE_TIMEOUT`` cycles after its last accepted edge, and
+all that time its slots land in one direction while the planner spreads them over regions. Mirror OK
+from the driver is the fast path. Let W = ``EDGE_TIMEOUT`` + 3 + D, the largest time in cycles from the
+last true crossing to the stall, where D is the comparator's delay and the 3 covers the synchronizer and
+the accepting edge. The number of pulses that a stopped mirror can receive in one direction is at most
+
+    min(floor(W / SLOT_MIN) + 1, floor((GLOBAL_CAP + GLOBAL_REFILL x ceil(W / REFILL_PERIOD)) / PULSE_ENERGY))
+
+and the global cap must be chosen against that figure.
+
+Registers
+~~~~~~~~~
+
+All registers are 32 bits, reserved bits read 0, and ``pready_o`` is high in every access phase outside
+reset, with no wait states. An address not in the table, a write to a read-only register and a write with
+``pstrb_i`` other than 0xF end with ``pslverr_o`` high, change nothing and read 0. Every other write is
+taken at the edge that ends its access phase, and a read returns the state before that edge (for the
+segment table, the RAM read at the setup edge). Counters are 16 bits and saturate at 65,535.
+``CTRL.STAT_CLEAR`` clears them, and a clear and an increment at one edge leave 0.
+``IRQ_STATUS.SATURATION`` is set at the edge at which any counter steps to 65,535. ``irq_o`` is high
+after every edge after which IRQ_STATUS AND IRQ_ENABLE is not zero.
+
+The tracker settings (0x020 to 0x034) take effect at the edge after their write. The settings from 0x040
+to 0x064 are shadowed: a write lands in the shadow, which reads back, and the copy in effect is loaded
+from the shadow as it stands before the edge at every edge before which the state is not Locked, and at
+every rising edge accepted while the state before it is Locked. So while Locked a write takes effect at
+the next rising edge, and otherwise at the edge after the write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE. Write 1 to act, read 0: [1] FAULT_CLEAR, [2] SWAP, [3] STAT_CLEAR, [4] LOG_POP
+   * - 0x004
+     - STATUS
+     - RO
+     - 0
+     - [1:0] STATE (0 Off, 1 Acquire, 2 Locked, 3 Fault). [2] ACTIVE_BANK. [3] SWAP_PENDING. [4] ARM,
+       as on ``laser_arm_o``. [5] COMPLETING, a group completion runs. [12:8] LOG_LEVEL, 0 to 16.
+       [23:16] GOOD, the count of good periods. [31:24] NEXT_ID
+   * - 0x008
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] FAULT. [1] LOCK, Locked entered. [2] MISSING. [3] UNEXPECTED. [4] DENIED. [5] SKIP.
+       [6] LOG. [7] LOG_OVERFLOW. [8] SATURATION. A set and a clear of one bit at one edge leave it set
+   * - 0x00C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [8:0]
+   * - 0x010
+     - FAULT_CAUSE
+     - RO
+     - 0
+     - [0] RANGE. [1] JUMP. [2] DUTY. [3] STALL. [4] MIRROR_OK. [5] UNEXPECTED
+   * - 0x014
+     - PERIOD
+     - RO
+     - 0
+     - [26:0] T, the last period measured
+   * - 0x018
+     - HALF
+     - RO
+     - 0
+     - [26:0] H of that period
+   * - 0x01C
+     - PERIOD_COUNT
+     - RO
+     - 0
+     - [15:0] rising edges accepted
+   * - 0x020
+     - T_MIN
+     - RW
+     - 0
+     - [26:0] cycles
+   * - 0x024
+     - T_MAX
+     - RW
+     - 0x7FFFFFF
+     - [26:0] cycles
+   * - 0x028
+     - T_JUMP
+     - RW
+     - 0x7FFFFFF
+     - [26:0] cycles
+   * - 0x02C
+     - DUTY_TOL
+     - RW
+     - 0x7FFFFFF
+     - [26:0] cycles
+   * - 0x030
+     - EDGE_TIMEOUT
+     - RW
+     - 0x7FFFFFF
+     - [26:0] cycles
+   * - 0x034
+     - TRACK
+     - RW
+     - 0x00040040
+     - [15:0] BLANK, cycles (64). [23:16] LOCK_PERIODS (4)
+   * - 0x040
+     - OFFSET
+     - RW
+     - 0
+     - [15:0] signed cycles
+   * - 0x044
+     - SLOT_MIN
+     - RW
+     - 834
+     - [15:0] cycles, below 834 act as 834
+   * - 0x048
+     - FRAME_SHOTS
+     - RW
+     - 64
+     - [8:0] strobes per group
+   * - 0x04C
+     - WINDOWS
+     - RW
+     - 0x01900200
+     - [11:0] EMIT_WINDOW, cycles (512). [27:16] LANDING_WINDOW, cycles (400)
+   * - 0x050
+     - PULSE_ENERGY
+     - RW
+     - 1
+     - [15:0] energy units per pulse
+   * - 0x054
+     - REFILL_PERIOD
+     - RW
+     - 3,330
+     - [23:0] cycles between ticks
+   * - 0x058
+     - REGION_CAP
+     - RW
+     - 0
+     - [23:0]
+   * - 0x05C
+     - REGION_REFILL
+     - RW
+     - 0
+     - [23:0] per tick
+   * - 0x060
+     - GLOBAL_CAP
+     - RW
+     - 0
+     - [23:0]
+   * - 0x064
+     - GLOBAL_REFILL
+     - RW
+     - 0
+     - [23:0] per tick
+   * - 0x080 to 0x0A8
+     - counters
+     - RO
+     - 0
+     - [15:0] in this order: STROBE, FIRED, DENIED, LATE, SPACING, MISSED, FILL, EMIT, MISSING,
+       UNEXPECTED, LOG_OVERFLOW
+   * - 0x0C0
+     - LOG_GROUP
+     - RO
+     - 0
+     - head entry: [15:0] GROUP. [31:16] PERIOD
+   * - 0x0C4
+     - LOG_PHASE
+     - RO
+     - 0
+     - [23:0] FIRST_PHASE. [31] VALID, the log is not empty
+   * - 0x0C8
+     - LOG_COUNTS
+     - RO
+     - 0
+     - [9:0] FIRED. [19:10] DENIED. [29:20] FILLED. [31:30] END
+   * - 0x0E0
+     - GLOBAL_CREDIT
+     - RO
+     - 0
+     - [25:0] C_g, sign-extended to 32 bits
+   * - 0x100 + 4 *r*
+     - REGION_CREDIT[r]
+     - RO
+     - 0
+     - [25:0] C_r of region *r* (0 to 63), sign-extended
+   * - 0x800 + 8 *i*
+     - SEG_LO[i]
+     - RW
+     - undefined
+     - entry *i* (0 to 127) of the idle bank, as in Segment table
+   * - 0x804 + 8 *i*
+     - SEG_HI[i]
+     - RW
+     - undefined
+     - the same entry's STEP
+
+The head fields read 0 while the log is empty. With the reset values every cap is 0 and ``PULSE_ENERGY`` is
+1, so every slot is denied until software sets the caps.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low at an edge, all state of ``kl_sched`` except the synchronizer flops, their
+previous-level registers and the segment table RAM is cleared: the lock, the walk, the credits, the
+refill counter, the frame log, the group, the shot ID and the registers. Every output is low and
+``pready_o`` stays low. An APB access whose setup phase is at the first edge *r* with ``rst_n`` high
+completes at *r* + 1, and an access phase already under way completes at *r* + 1 instead of *r*, as at
+the other blocks.
+
+A reset of ``kl_sched`` alone stops the strobes. ``kl_xcorr`` keeps its sequence, and ``kl_top`` keeps
+its open frame: a frame whose span has reached ``SHOTS_PER_FRAME`` closes by its listen timeout, and any
+other frame waits for strobes to resume. The first strobe after the reset carries ID 0, which ``kl_top``
+takes as an ID error (or in order, if the previous ID happened to be 255), and the group numbers start
+again at 0. Software therefore closes the open frame by clearing ``kl_top``'s ``CTRL.ENABLE`` (the
+frame closes with the short flag) and setting it again before it enables ``kl_sched``, and from then on
+group *k* of ``kl_sched`` is the frame whose number is *k* plus the number of the first frame opened
+after that.
+
+A reset of ``kl_xcorr`` alone takes its strobe outputs low, so ``kl_top`` sees no shots for that time,
+and drives ``code_delay_o`` to 0, so the laser fires uncoded. ``kl_sched`` does not see it. Its emission
+windows still cover delay 0, so every pulse is still checked. A reset of ``kl_top`` alone does not reach
+``kl_sched`` either, but ``kl_top``'s frame numbers start again at 0 while the groups go on, so software
+re-aligns them as above.
+
+Where requests meet at kl_sched
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a slot's edge and a fault found at the same edge
+     - the strobe is given with fire low and counts as denied, the walk stops, and a completion starts
+       if the group is partly filled
+   * - a slot's edge and a rising edge accepted at the same edge
+     - the walk is cut short and counts one missed walk, with no strobe
+   * - a refill tick and a charge of one region at one edge
+     - clip, then refill, then charge, with the permit judged on the credit before the edge
+   * - a cap write and a slot at the rising edge at which the cap takes effect
+     - no slot strobes at an accepted rising edge (the walk is cut short there). The credit is clipped to
+       the new cap at that edge, before any charge of an unexpected emission, and the first slot of the
+       new walk is judged against it
+   * - ``CTRL.SWAP`` written at the edge of an accepted rising edge while Locked
+     - the banks swap at the next accepted rising edge
+   * - ``CTRL.SWAP`` written while not Locked
+     - the banks swap at the write's edge
+   * - an emission at the edge at which its window closes
+     - it belongs to the window, which then closes without a missing count
+   * - an emission at the edge of a new fired strobe
+     - it belongs to the earlier window
+   * - an unexpected emission and a fired slot at one edge
+     - the slot still fires unless the state leaves Locked at that edge, which an unexpected emission
+       while Locked does, so the slot is denied
+   * - a frame-log push and ``LOG_POP`` at one edge
+     - the head is removed and the new entry is appended; a full log then loses nothing
+   * - a frame-log push and a read of the head at one edge
+     - the read returns the head before the edge
+   * - ``STAT_CLEAR`` and a counter increment at one edge
+     - the counter reads 0
+   * - W1C and a new interrupt event at one edge
+     - the bit stays set
+   * - ``ENABLE`` cleared at the edge of a slot
+     - the strobe is given with fire low and counts as denied

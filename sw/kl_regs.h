@@ -343,4 +343,131 @@
 #define KL_XC_TABLE_DELAY_SHIFT       0u
 #define KL_XC_TABLE_DELAY_MASK        0x000003FFu
 
+/* Eye-safety shot scheduler kl_sched, offsets from its own base */
+#define KL_SC_CTRL_OFFSET                 0x000u
+#define KL_SC_STATUS_OFFSET               0x004u
+#define KL_SC_IRQ_STATUS_OFFSET           0x008u
+#define KL_SC_IRQ_ENABLE_OFFSET           0x00Cu
+#define KL_SC_FAULT_CAUSE_OFFSET          0x010u
+#define KL_SC_PERIOD_OFFSET               0x014u
+#define KL_SC_HALF_OFFSET                 0x018u
+#define KL_SC_PERIOD_COUNT_OFFSET         0x01Cu
+#define KL_SC_T_MIN_OFFSET                0x020u
+#define KL_SC_T_MAX_OFFSET                0x024u
+#define KL_SC_T_JUMP_OFFSET               0x028u
+#define KL_SC_DUTY_TOL_OFFSET             0x02Cu
+#define KL_SC_EDGE_TIMEOUT_OFFSET         0x030u
+#define KL_SC_TRACK_OFFSET                0x034u
+#define KL_SC_OFFSET_OFFSET               0x040u
+#define KL_SC_SLOT_MIN_OFFSET             0x044u
+#define KL_SC_FRAME_SHOTS_OFFSET          0x048u
+#define KL_SC_WINDOWS_OFFSET              0x04Cu
+#define KL_SC_PULSE_ENERGY_OFFSET         0x050u
+#define KL_SC_REFILL_PERIOD_OFFSET        0x054u
+#define KL_SC_REGION_CAP_OFFSET           0x058u
+#define KL_SC_REGION_REFILL_OFFSET        0x05Cu
+#define KL_SC_GLOBAL_CAP_OFFSET           0x060u
+#define KL_SC_GLOBAL_REFILL_OFFSET        0x064u
+#define KL_SC_STROBE_COUNT_OFFSET         0x080u
+#define KL_SC_FIRED_COUNT_OFFSET          0x084u
+#define KL_SC_DENIED_COUNT_OFFSET         0x088u
+#define KL_SC_LATE_COUNT_OFFSET           0x08Cu
+#define KL_SC_SPACING_COUNT_OFFSET        0x090u
+#define KL_SC_MISSED_COUNT_OFFSET         0x094u
+#define KL_SC_FILL_COUNT_OFFSET           0x098u
+#define KL_SC_EMIT_COUNT_OFFSET           0x09Cu
+#define KL_SC_MISSING_COUNT_OFFSET        0x0A0u
+#define KL_SC_UNEXPECTED_COUNT_OFFSET     0x0A4u
+#define KL_SC_LOG_OVERFLOW_COUNT_OFFSET   0x0A8u
+#define KL_SC_LOG_GROUP_OFFSET            0x0C0u
+#define KL_SC_LOG_PHASE_OFFSET            0x0C4u
+#define KL_SC_LOG_COUNTS_OFFSET           0x0C8u
+#define KL_SC_GLOBAL_CREDIT_OFFSET        0x0E0u
+#define KL_SC_REGION_CREDIT_OFFSET(r)     (0x100u + 4u * (unsigned)(r))
+#define KL_SC_SEG_LO_OFFSET(i)            (0x800u + 8u * (unsigned)(i))
+#define KL_SC_SEG_HI_OFFSET(i)            (0x804u + 8u * (unsigned)(i))
+#define KL_SC_REGIONS                     64u
+#define KL_SC_SEGMENTS                    128u
+#define KL_SC_SLOT_MIN_FLOOR              834u
+
+/* kl_sched CTRL */
+#define KL_SC_CTRL_ENABLE                 (1u << 0)
+#define KL_SC_CTRL_FAULT_CLEAR            (1u << 1)
+#define KL_SC_CTRL_SWAP                   (1u << 2)
+#define KL_SC_CTRL_STAT_CLEAR             (1u << 3)
+#define KL_SC_CTRL_LOG_POP                (1u << 4)
+
+/* kl_sched STATUS */
+#define KL_SC_STATUS_STATE_SHIFT          0u
+#define KL_SC_STATUS_STATE_MASK           0x00000003u
+#define KL_SC_STATE_OFF                   0u
+#define KL_SC_STATE_ACQUIRE               1u
+#define KL_SC_STATE_LOCKED                2u
+#define KL_SC_STATE_FAULT                 3u
+#define KL_SC_STATUS_ACTIVE_BANK          (1u << 2)
+#define KL_SC_STATUS_SWAP_PENDING         (1u << 3)
+#define KL_SC_STATUS_ARM                  (1u << 4)
+#define KL_SC_STATUS_COMPLETING           (1u << 5)
+#define KL_SC_STATUS_LOG_LEVEL_SHIFT      8u
+#define KL_SC_STATUS_LOG_LEVEL_MASK       0x00001F00u
+#define KL_SC_STATUS_GOOD_SHIFT           16u
+#define KL_SC_STATUS_GOOD_MASK            0x00FF0000u
+#define KL_SC_STATUS_NEXT_ID_SHIFT        24u
+#define KL_SC_STATUS_NEXT_ID_MASK         0xFF000000u
+
+/* kl_sched IRQ_STATUS and IRQ_ENABLE */
+#define KL_SC_IRQ_FAULT                   (1u << 0)
+#define KL_SC_IRQ_LOCK                    (1u << 1)
+#define KL_SC_IRQ_MISSING                 (1u << 2)
+#define KL_SC_IRQ_UNEXPECTED              (1u << 3)
+#define KL_SC_IRQ_DENIED                  (1u << 4)
+#define KL_SC_IRQ_SKIP                    (1u << 5)
+#define KL_SC_IRQ_LOG                     (1u << 6)
+#define KL_SC_IRQ_LOG_OVERFLOW            (1u << 7)
+#define KL_SC_IRQ_SATURATION              (1u << 8)
+
+/* kl_sched FAULT_CAUSE */
+#define KL_SC_FAULT_RANGE                 (1u << 0)
+#define KL_SC_FAULT_JUMP                  (1u << 1)
+#define KL_SC_FAULT_DUTY                  (1u << 2)
+#define KL_SC_FAULT_STALL                 (1u << 3)
+#define KL_SC_FAULT_MIRROR_OK             (1u << 4)
+#define KL_SC_FAULT_UNEXPECTED            (1u << 5)
+
+/* kl_sched period registers and TRACK */
+#define KL_SC_PERIOD_MASK                 0x07FFFFFFu
+#define KL_SC_TRACK_BLANK_SHIFT           0u
+#define KL_SC_TRACK_BLANK_MASK            0x0000FFFFu
+#define KL_SC_TRACK_LOCK_PERIODS_SHIFT    16u
+#define KL_SC_TRACK_LOCK_PERIODS_MASK     0x00FF0000u
+
+/* kl_sched WINDOWS */
+#define KL_SC_WINDOWS_EMIT_SHIFT          0u
+#define KL_SC_WINDOWS_EMIT_MASK           0x00000FFFu
+#define KL_SC_WINDOWS_LANDING_SHIFT       16u
+#define KL_SC_WINDOWS_LANDING_MASK        0x0FFF0000u
+
+/* kl_sched frame log head */
+#define KL_SC_LOG_GROUP_GROUP_MASK        0x0000FFFFu
+#define KL_SC_LOG_GROUP_PERIOD_SHIFT      16u
+#define KL_SC_LOG_GROUP_PERIOD_MASK       0xFFFF0000u
+#define KL_SC_LOG_PHASE_MASK              0x00FFFFFFu
+#define KL_SC_LOG_PHASE_VALID             (1u << 31)
+#define KL_SC_LOG_FIRED_SHIFT             0u
+#define KL_SC_LOG_FIRED_MASK              0x000003FFu
+#define KL_SC_LOG_DENIED_SHIFT            10u
+#define KL_SC_LOG_DENIED_MASK             0x000FFC00u
+#define KL_SC_LOG_FILLED_SHIFT            20u
+#define KL_SC_LOG_FILLED_MASK             0x3FF00000u
+#define KL_SC_LOG_END_SHIFT               30u
+#define KL_SC_LOG_END_MASK                0xC0000000u
+
+/* kl_sched segment entry */
+#define KL_SC_SEG_START_MASK              0x00FFFFFFu
+#define KL_SC_SEG_REGION_SHIFT            24u
+#define KL_SC_SEG_REGION_MASK             0x3F000000u
+#define KL_SC_SEG_FIRE                    (1u << 30)
+#define KL_SC_SEG_LAST                    (1u << 31)
+#define KL_SC_SEG_STEP_MASK               0x00FFFFFFu
+
 #endif /* KL_REGS_H */
