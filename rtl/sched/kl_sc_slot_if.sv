@@ -26,4 +26,5 @@ interface kl_sc_slot_if;
       input fired, input unexpected
   );
   modport emit(input fired, output unexpected);
+  modport tracker(input unexpected);
 endinterface
