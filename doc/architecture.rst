@@ -504,3 +504,112 @@ While ``kl_xcorr`` is in reset its outputs are low, so ``kl_top`` sees neither e
 closes an open frame by its listen timeout, and the laser fires uncoded. Events in the lane pipelines
 when reset comes are lost. The code table is reset to zero with the rest, so software must load it
 again before it turns coding on.
+
+Eye-safety shot scheduler
+-------------------------
+
+The laser is steered by a resonant MEMS mirror, and a class 1 sensor has to keep the energy that
+reaches any direction inside a budget over time. ``kl_sched`` is the block that decides when the laser
+fires. It locks to the mirror's zero crossings, walks a table of slot phases once per mirror period,
+and lets a slot fire only while the credits of the angular region that the pulse will land in allow it.
+It is the source of the slot strobe for ``kl_xcorr`` and, through it, the shot strobe of ``kl_top``,
+so neither of those changes. It has its own reset, APB slave and interrupt on the shared clock.
+
+.. code-block:: text
+
+    mirror sense, mirror OK --> kl_sync --> phase tracker -- lock state, period, rising edge
+                                                 |
+    segment table (2 banks x 128 x 64 RAM) --> slot planner -- slot edge, region(s) --> energy governor
+                                                 |    | groups, frame log                (64 + 1 credits)
+                                                 |    +-- permit <---------------------------+
+                                                 v
+                                strobe + ID + fire --> kl_xcorr --> kl_top, and the laser driver
+    emission toggle --> kl_sync --> emission monitor -- unexpected: charge and fault
+    APB <--> kl_sched registers          irq          laser_arm --> laser driver
+
+Locking to the mirror
+~~~~~~~~~~~~~~~~~~~~~
+
+The sense comparator is high while the mirror angle is positive, so both of its edges are zero
+crossings. It chatters as the angle passes zero, so after accepting an edge the tracker ignores the line
+for ``BLANK`` cycles and then accepts only a change to the other level. Every accepted rising edge ends a
+period, whose length and first half are checked against the range, jump and duty limits. Acquire counts
+good periods and locks at the rising edge that completes ``LOCK_PERIODS`` of them. From then on every
+period is checked, and a bad one, a stall, mirror OK low or an unexpected emission puts the tracker in
+Fault, where the laser is disarmed until software clears it.
+
+The phase of a slot turns into a clock edge through the last measured period: the edge of phase *p* is
+the rising edge plus ``OFFSET`` plus *p* x T_est / 2^24. ``OFFSET`` takes out the comparator's delay and
+the two synchronizer flops, so a strobe comes at the edge at which the true mirror phase is *p*, give or
+take the jitter and the change of the period since the last one. A 24 x 27-bit multiply is too slow for
+one 3 ns cycle, so it is split over several stages, and the planner gives each step 16 cycles. Since a
+slot is never closer than 834 cycles to the one before it, the planner is always far ahead of the beam.
+
+One period, worked through
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take a 2 kHz mirror (T = 166,500 cycles), ``OFFSET`` = -5, ``FRAME_SHOTS`` = 4, ``LANDING_WINDOW`` = 400
+and a bank of three segments: segment 0 from phase 0 with FIRE clear (the turnaround), segment 1 from
+0x080000 with STEP 0x01C000 (1,138 cycles) in region 5, and segment 2 from 0x0C0000 with FIRE clear in
+region 6, marked LAST. A rising edge is accepted at edge 50,000 while Locked, and no group is open.
+
+======  ==========================================================================================
+edge    what happens
+======  ==========================================================================================
+50,000  rising edge accepted, period measured as 166,500. The walk starts and the shadowed settings
+        load
+50,016  step 0 ready: segment 0 has FIRE clear and no group is open, so nothing else happens
+50,032  step 1 ready: phase 0x080000 gives 50,000 - 5 + 5,203 = 55,198, far enough from the last
+        strobe, so the slot waits
+55,198  strobe, group starts with FIRST_PHASE 0x080000. Its landing window ends at 55,598, before the
+        edge of segment 2 at 57,799, so only region 5 is asked. Both credits hold ``PULSE_ENERGY``, the
+        slot fires and both are charged. The emission window is 55,199 to 55,710
+about   the driver fires the code delay after edge 55,199 and toggles its line, which is seen two
+55,250  edges after it is first sampled: the expected emission of this window
+56,336  step 2's slot (phase 0x09C000) strobes, 1,138 edges after the last one
+57,474  step 3's slot (phase 0x0B8000) strobes. Its landing window reaches 57,874, past 57,799, and
+        segment 2 is region 6, so both regions must hold the energy and both are charged
+57,490  step 4 ready: segment 2 has FIRE clear and the group holds 3 of 4 strobes, so a completion
+        starts. The walk ends, since segment 2 is the last
+58,308  completion strobe with fire low, 834 edges after the last one. The group is full, and its
+        entry goes to the frame log: FIRED 3, DENIED 0, FILLED 1, END 1
+216,500 next rising edge, next walk
+======  ==========================================================================================
+
+``kl_top`` sees four strobes and closes its frame at the next strobe, so the frame is exactly the group,
+and software places its records with the log entry: the period count, the first phase and the counts.
+Without the completion strobe the next period's first slot would be the fourth shot of this frame, and
+the frame would hold slots from both sides of the turnaround.
+
+How the energy bound follows from the credits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each region's credit, and the global one, is clipped to its cap at every edge, then refilled at a tick
+and capped again, and then charged. So after any edge a credit is at most the cap in effect. A slot
+fires only when its clipped credit holds ``PULSE_ENERGY``, and the charge comes after the refill of the
+same edge, so a fired slot on its own never takes a credit below zero. Over any interval the charges
+are the credit at its start, plus what the refills added, minus the credit at its end and what the clip
+removed. The first is at most the cap, the refills are at most the sum of the refill ticks in the
+interval, and after the last fired slot the credit is at least zero less any unexpected emissions. The
+energy of fired slots in any interval is therefore at most the cap plus the refills, and the energy that
+arrives is at most that plus the unexpected emissions, which are charged as they are seen.
+
+Two details keep that true in practice. A lowered cap clips the credit at the edge it takes effect, so
+software cannot leave an old, larger credit to spend. And a pulse leaves up to the largest code delay
+after its strobe while the mirror keeps moving, so a slot close to the end of a segment can land in the
+next one. The planner computes the edge of the segment's end as well, and a slot whose landing window
+reaches it, when the next segment belongs to another region, is charged to both regions.
+
+A stopped mirror is the case the regions cannot see: every slot lands in the same direction while the
+planner spreads them over regions. Only the global credit and ``EDGE_TIMEOUT`` bound it, so mirror OK
+from the driver is the fast path, and the specification gives the largest number of such pulses.
+
+Faults, groups and reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fault stops firing at the edge it is found, including a slot at that edge, and disarms the laser at
+the same edge. The strobes do not stop at once: a group that was partly filled is completed with
+strobes whose fire is low, at the slot spacing, so that ``kl_top``'s frame ends where the group ends.
+The same happens when software clears ``ENABLE``. A reset of ``kl_sched`` alone clears the credits, so a
+reset in the middle of a burst cannot hand out a second budget, and restarts the shot IDs and the
+group numbers, which software re-aligns with ``kl_top``'s frame numbers.
