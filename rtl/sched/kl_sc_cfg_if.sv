@@ -17,14 +17,17 @@ interface kl_sc_cfg_if;
   sched_cfg_t active;
   logic       load;
 
+  // The active copy as it will stand after the coming edge
+  sched_cfg_t active_d;
+
   modport regs(
       output enable_q, output enable_d, output fault_clear, output swap, output stat_clear,
-      output log_pop, output track, output active, input load
+      output log_pop, output track, output active, output active_d, input load
   );
   modport tracker(
       input enable_q, input enable_d, input fault_clear, input track, output load
   );
   modport planner(input enable_q, input enable_d, input swap, input log_pop, input active);
-  modport governor(input active);
+  modport governor(input active, input active_d);
   modport emit(input active);
 endinterface
