@@ -1,4 +1,5 @@
-// One-port RAM wrapper, flops up to 4,096 bits and single-port macros above
+// One-port RAM wrapper, flops up to 4,096 bits, the 128 x 64 macro at its own size and 2048 x 39
+// macro tiles for every other size above
 module kl_ram_1rw #(
     parameter int DEPTH = 2048,
     parameter int WIDTH = 32
@@ -41,6 +42,16 @@ module kl_ram_1rw #(
 
     assign rdata = written_q ? 'x : rdata_q;
 `endif
+
+  end else if (DEPTH == 128 && WIDTH == 64) begin : g_macro_128x64
+    fakeram7_128x64 u_macro (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
 
   end else begin : g_macro
     localparam int TILE_DEPTH = 2048;
