@@ -12,9 +12,11 @@ sim_run     = $(if $(strip $(6)),,$(error sim_run: no design module for the rand
               > $(5) 2>&1
 
 ELAB       ?= gatesyn lint
-MACRO_MODELS := rtl/mem/sim/fakeregfile_128x64.sv rtl/mem/sim/fakeram7_2048x39.sv
+MACRO_MODELS := rtl/mem/sim/fakeregfile_128x64.sv rtl/mem/sim/fakeram7_2048x39.sv \
+                rtl/mem/sim/fakeram7_128x64.sv
 ELAB_FLAGS ?= --rules chip --no-latches --check-all $(addprefix --ours ,$(MACRO_MODELS)) \
-              --blackbox fakeregfile_128x64 --blackbox fakeram7_2048x39
+              --blackbox fakeregfile_128x64 --blackbox fakeram7_2048x39 \
+              --blackbox fakeram7_128x64
 # $(call elab_run,FILELIST,TOP,LOG)
 elab_run    = $(ELAB) --top $(2) $(ELAB_FLAGS) -f $(1) > $(3) 2>&1
 
