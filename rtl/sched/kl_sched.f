@@ -8,3 +8,6 @@ rtl/mem/kl_sync.sv
 rtl/mem/kl_ram_1rw.sv
 rtl/sched/kl_sc_tracker.sv
 rtl/sched/kl_sc_emit.sv
+rtl/sched/kl_sc_governor.sv
+rtl/sched/kl_sc_regs.sv
+rtl/sched/kl_sched.sv
