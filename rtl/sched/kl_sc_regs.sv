@@ -424,7 +424,8 @@ module kl_sc_regs
   assign prdata_o = read_q ? read_value : '0;
   assign irq_o = irq_q;
 
+  // Reserved bits of a segment's high word are not returned, since an unwritten entry holds anything
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], table_port.rdata[SEG_W-1:SEG_HALF_W+PHASE_W]};
 
 endmodule
