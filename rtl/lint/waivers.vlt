@@ -21,3 +21,16 @@ lint_off -rule VARHIDDEN -file "*rtl/xcorr/*" -match "*'CODE_ENTRIES'*"
 // Pipeline depths of the correlator that only its checkers use
 lint_off -rule UNUSEDPARAM -file "*rtl/xcorr/kl_xc_pkg.sv" -match "*XC_LATENCY*"
 lint_off -rule UNUSEDPARAM -file "*rtl/xcorr/kl_xc_pkg.sv" -match "*MON_LATCH_EDGES*"
+
+// The scheduler's active copy reaches every unit whole, before and after the edge, and each unit
+// reads its own fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/kl_sc_cfg_if.sv" -match "*'active'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/kl_sc_cfg_if.sv" -match "*'active_d'*"
+
+// CTRL reaches the scheduler's units whole: STAT_CLEAR acts in the register file itself, and the
+// tracker reads ENABLE as it stands after the edge
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/kl_sc_cfg_if.sv" -match "*'enable_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/kl_sc_cfg_if.sv" -match "*'stat_clear'*"
+
+// The synchronizer's latency is named for the models and testbenches, and no RTL unit reads it
+lint_off -rule UNUSEDPARAM -file "*rtl/sched/kl_sc_pkg.sv" -match "*SYNC_EDGES*"
