@@ -22,19 +22,25 @@ RTL_F       := rtl/kl.f
 SIM_F       := rtl/kl_sim.f
 XCORR_F     := rtl/xcorr/kl_xcorr.f
 XCORR_SIM_F := rtl/xcorr/kl_xcorr_sim.f
+SCHED_F     := rtl/sched/kl_sched.f
+SCHED_SIM_F := rtl/sched/kl_sched_sim.f
 TB_F        := dv/tb/tb.f
 BUILDS      := default minimal
 
 .PHONY: all lint test elab unit top clean formal summary weather-score model-selftest mutants \
-        lint-xcorr elab-xcorr
+        lint-xcorr elab-xcorr lint-sched elab-sched
 all: lint test elab
 
-# Lint: Verilator -Wall and slang on each shipped build and on the correlator
-lint: $(addprefix lint-,$(BUILDS)) lint-xcorr
+# Lint: Verilator -Wall and slang on each shipped build, the correlator and the scheduler
+lint: $(addprefix lint-,$(BUILDS)) lint-xcorr lint-sched
 
 lint-xcorr:
 	verilator --lint-only -Wall --top-module kl_xcorr rtl/lint/waivers.vlt -f $(XCORR_F)
 	slang --quiet --top kl_xcorr -f $(XCORR_SIM_F)
+
+lint-sched:
+	verilator --lint-only -Wall --top-module kl_sched rtl/lint/waivers.vlt -f rtl/mem/sim/sim.f -f $(SCHED_F)
+	slang --quiet --top kl_sched -f $(SCHED_SIM_F)
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -42,12 +48,17 @@ lint-%:
 	slang --quiet --top kl_top -f rtl/mem/sim/sim.f -f rtl/kl_$*.f
 
 # Synthesis lint: no latch, loop, undriven or multiply driven net
-elab: $(addprefix elab-,$(BUILDS)) elab-xcorr
+elab: $(addprefix elab-,$(BUILDS)) elab-xcorr elab-sched
 
 elab-xcorr:
 	@mkdir -p $(BUILD)/elab
 	$(call elab_run,$(XCORR_F),kl_xcorr,$(BUILD)/elab/xcorr.log) || (cat $(BUILD)/elab/xcorr.log; exit 1)
 	@echo "elab xcorr: clean"
+
+elab-sched:
+	@mkdir -p $(BUILD)/elab
+	$(call elab_run,$(SCHED_F),kl_sched,$(BUILD)/elab/sched.log) || (cat $(BUILD)/elab/sched.log; exit 1)
+	@echo "elab sched: clean"
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
