@@ -327,6 +327,7 @@ mutants:
 model-selftest:
 	$(PYTHON) dv/model/test_model.py
 	$(PYTHON) dv/model/test_xcorr_model.py
+	$(PYTHON) dv/model/test_sched_model.py
 
 # Closing count of every run
 summary:
