@@ -6,9 +6,9 @@
 module kl_sc_governor
   import kl_sc_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-          kl_sc_cfg_if.governor cfg,
+    input logic                  clk,
+    input logic                  rst_n,
+          kl_sc_cfg_if.governor  cfg,
           kl_sc_slot_if.governor slot,
           kl_sc_stat_if.governor stat
 );
@@ -93,8 +93,7 @@ module kl_sc_governor
   logic                       tick;
 
   assign tick = tick_count_q >= tick_last_q;
-  assign tick_last_d = (cfg.active_d.refill_period == '0) ? '0
-      : cfg.active_d.refill_period - 1'b1;
+  assign tick_last_d = (cfg.active_d.refill_period == '0) ? '0 : cfg.active_d.refill_period - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -159,6 +158,8 @@ module kl_sc_governor
 
   // Charge ports: the slot's regions and the regions of the last fired strobe
   logic    [REGION_W-1:0] port_region[PORTS];
+  wide_t                  port_credit[PORTS];
+  base_e                  port_choice[PORTS];
   credit_t                port_once  [PORTS];
   credit_t                port_twice [PORTS];
 
@@ -169,10 +170,12 @@ module kl_sc_governor
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      port_once[port] = charge(widen(credit_q[port_region[port]]), region_cap, region_refill,
-                               base_choice[port_region[port]], pulse);
-      port_twice[port] = charge(widen(credit_q[port_region[port]]), region_cap, region_refill,
-                                base_choice[port_region[port]], pulse_twice);
+      port_credit[port] = widen(credit_q[port_region[port]]);
+      port_choice[port] = base_choice[port_region[port]];
+      port_once[port] =
+          charge(port_credit[port], region_cap, region_refill, port_choice[port], pulse);
+      port_twice[port] =
+          charge(port_credit[port], region_cap, region_refill, port_choice[port], pulse_twice);
     end
   end
 
@@ -217,19 +220,17 @@ module kl_sc_governor
   assign global_choice = choose_base(widen(global_q), global_cap, global_refill, tick);
 
   always_comb begin
-    unique case ({slot.fired, slot.unexpected})
-      2'b11: global_d = charge(widen(global_q), global_cap, global_refill, global_choice,
-                               pulse_twice);
-      2'b10, 2'b01: global_d = charge(widen(global_q), global_cap, global_refill, global_choice,
-                                      pulse);
-      default: begin
-        unique case (global_choice)
-          BASE_CAP: global_d = credit_t'(global_cap);
-          BASE_SUM: global_d = credit_t'(widen(global_q) + global_refill);
-          default:  global_d = global_q;
-        endcase
-      end
-    endcase
+    if (slot.fired && slot.unexpected) begin
+      global_d = charge(widen(global_q), global_cap, global_refill, global_choice, pulse_twice);
+    end else if (slot.fired || slot.unexpected) begin
+      global_d = charge(widen(global_q), global_cap, global_refill, global_choice, pulse);
+    end else begin
+      unique case (global_choice)
+        BASE_CAP: global_d = credit_t'(global_cap);
+        BASE_SUM: global_d = credit_t'(widen(global_q) + global_refill);
+        default:  global_d = global_q;
+      endcase
+    end
   end
 
   always_ff @(posedge clk) begin

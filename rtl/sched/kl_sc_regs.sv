@@ -6,23 +6,23 @@
 module kl_sc_regs
   import kl_sc_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           psel_i,
-    input  logic                           penable_i,
-    input  logic                           pwrite_i,
-    input  logic           [SC_ADDR_W-1:0] paddr_i,
-    input  logic           [SC_DATA_W-1:0] pwdata_i,
-    input  logic           [          3:0] pstrb_i,
-    input  logic           [          2:0] pprot_i,
-    output logic           [SC_DATA_W-1:0] prdata_o,
-    output logic                           pready_o,
-    output logic                           pslverr_o,
-           kl_sc_cfg_if.regs               cfg,
-           kl_sc_track_if.user             track,
-           kl_sc_stat_if.regs              stat,
-           kl_sc_table_if.regs             table_port,
-    output logic                           irq_o
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               psel_i,
+    input  logic                               penable_i,
+    input  logic                               pwrite_i,
+    input  logic               [SC_ADDR_W-1:0] paddr_i,
+    input  logic               [SC_DATA_W-1:0] pwdata_i,
+    input  logic               [          3:0] pstrb_i,
+    input  logic               [          2:0] pprot_i,
+    output logic               [SC_DATA_W-1:0] prdata_o,
+    output logic                               pready_o,
+    output logic                               pslverr_o,
+           kl_sc_cfg_if.regs                   cfg,
+           kl_sc_track_if.user                 track,
+           kl_sc_stat_if.regs                  stat,
+           kl_sc_table_if.regs                 table_port,
+    output logic                               irq_o
 );
   localparam int WORD_W = SC_ADDR_W - 2;
   localparam int COUNTERS = 11;
@@ -120,17 +120,17 @@ module kl_sc_regs
   endfunction
 
   // APB state
-  logic                 pready_q;
-  logic                 pslverr_q;
-  logic                 read_q;
-  logic    [WORD_W-1:0] word_q;
-  logic [SC_ADDR_W-1:0] offset;
-  logic [SC_ADDR_W-1:0] read_offset;
-  access_t              access_now;
-  logic                 starting;
-  logic                 access_error;
-  logic                 write_ok;
-  logic                 seg_access;
+  logic                    pready_q;
+  logic                    pslverr_q;
+  logic                    read_q;
+  logic    [   WORD_W-1:0] word_q;
+  logic    [SC_ADDR_W-1:0] offset;
+  logic    [SC_ADDR_W-1:0] read_offset;
+  access_t                 access_now;
+  logic                    starting;
+  logic                    access_error;
+  logic                    write_ok;
+  logic                    seg_access;
 
   // Transfers
   // A transfer starts with its setup phase, or at the first edge out of reset when its access
@@ -160,13 +160,13 @@ module kl_sc_regs
   end
 
   // Control and settings
-  logic                 enable_q;
-  logic [ SC_DATA_W-1:0] seg_low_q;
-  track_cfg_t           track_q;
-  sched_cfg_t           shadow_q;
-  sched_cfg_t           active_q;
-  logic                 ctrl_write;
-  logic                 stat_clear;
+  logic                       enable_q;
+  logic       [SC_DATA_W-1:0] seg_low_q;
+  track_cfg_t                 track_q;
+  sched_cfg_t                 shadow_q;
+  sched_cfg_t                 active_q;
+  logic                       ctrl_write;
+  logic                       stat_clear;
 
   assign ctrl_write = write_ok && (offset == SC_CTRL);
   assign stat_clear = ctrl_write && pwdata_i[CTRL_STAT_CLEAR];
@@ -230,7 +230,7 @@ module kl_sc_regs
   logic seg_write;
   logic seg_high;
 
-  assign seg_high = paddr_i[SEG_WORD_BIT];
+  assign seg_high  = paddr_i[SEG_WORD_BIT];
   assign seg_write = write_ok && seg_access;
 
   always_ff @(posedge clk) begin
@@ -241,9 +241,9 @@ module kl_sc_regs
     end
   end
 
-  assign table_port.read = starting && !pwrite_i && seg_access && !access_error;
+  assign table_port.read  = starting && !pwrite_i && seg_access && !access_error;
   assign table_port.write = seg_write && seg_high;
-  assign table_port.addr = paddr_i[SEG_ENTRY_LO+:SEG_ADDR_W];
+  assign table_port.addr  = paddr_i[SEG_ENTRY_LO+:SEG_ADDR_W];
   assign table_port.wdata = {(SEG_HALF_W - PHASE_W)'(0), pwdata_i[PHASE_W-1:0], seg_low_q};
 
   // Counters
@@ -323,9 +323,9 @@ module kl_sc_regs
   end
 
   // Read data
-  logic                   log_valid;
-  logic [SC_DATA_W-1:0]   read_value;
-  logic [SEG_HALF_W-1:0]  seg_word;
+  logic                  log_valid;
+  logic [ SC_DATA_W-1:0] read_value;
+  logic [SEG_HALF_W-1:0] seg_word;
 
   assign read_offset = {word_q, 2'b00};
   assign log_valid = stat.log_level != '0;
@@ -340,45 +340,45 @@ module kl_sc_regs
       read_value = sign_extend(stat.region_credit[word_q[REGION_W-1:0]]);
     end else begin
       unique case (read_offset)
-        SC_CTRL: read_value[CTRL_ENABLE] = enable_q;
+        SC_CTRL:               read_value[CTRL_ENABLE] = enable_q;
         SC_STATUS: begin
-          read_value[1:0]                             = track.state_q;
-          read_value[STATUS_BANK]                     = stat.active_bank;
-          read_value[STATUS_PENDING]                  = stat.swap_pending;
-          read_value[STATUS_ARM]                      = track.arm_q;
-          read_value[STATUS_COMPLETING]               = stat.completing;
-          read_value[STATUS_LEVEL_LO+:LOG_LEVEL_W]    = stat.log_level;
-          read_value[STATUS_GOOD_LO+:LOCK_W]          = track.good_count_q;
-          read_value[STATUS_ID_LO+:ID_W]              = stat.next_id;
+          read_value[1:0]                          = track.state_q;
+          read_value[STATUS_BANK]                  = stat.active_bank;
+          read_value[STATUS_PENDING]               = stat.swap_pending;
+          read_value[STATUS_ARM]                   = track.arm_q;
+          read_value[STATUS_COMPLETING]            = stat.completing;
+          read_value[STATUS_LEVEL_LO+:LOG_LEVEL_W] = stat.log_level;
+          read_value[STATUS_GOOD_LO+:LOCK_W]       = track.good_count_q;
+          read_value[STATUS_ID_LO+:ID_W]           = stat.next_id;
         end
-        SC_IRQ_STATUS:    read_value = SC_DATA_W'(irq_status_q);
-        SC_IRQ_ENABLE:    read_value = SC_DATA_W'(irq_enable_q);
-        SC_FAULT_CAUSE:   read_value = SC_DATA_W'(track.cause_q);
-        SC_PERIOD:        read_value = SC_DATA_W'(track.period_q);
-        SC_HALF:          read_value = SC_DATA_W'(track.half_q);
-        SC_PERIOD_COUNT:  read_value = SC_DATA_W'(track.period_count_q);
-        SC_T_MIN:         read_value = SC_DATA_W'(track_q.t_min);
-        SC_T_MAX:         read_value = SC_DATA_W'(track_q.t_max);
-        SC_T_JUMP:        read_value = SC_DATA_W'(track_q.t_jump);
-        SC_DUTY_TOL:      read_value = SC_DATA_W'(track_q.duty_tol);
-        SC_EDGE_TIMEOUT:  read_value = SC_DATA_W'(track_q.edge_timeout);
+        SC_IRQ_STATUS:         read_value = SC_DATA_W'(irq_status_q);
+        SC_IRQ_ENABLE:         read_value = SC_DATA_W'(irq_enable_q);
+        SC_FAULT_CAUSE:        read_value = SC_DATA_W'(track.cause_q);
+        SC_PERIOD:             read_value = SC_DATA_W'(track.period_q);
+        SC_HALF:               read_value = SC_DATA_W'(track.half_q);
+        SC_PERIOD_COUNT:       read_value = SC_DATA_W'(track.period_count_q);
+        SC_T_MIN:              read_value = SC_DATA_W'(track_q.t_min);
+        SC_T_MAX:              read_value = SC_DATA_W'(track_q.t_max);
+        SC_T_JUMP:             read_value = SC_DATA_W'(track_q.t_jump);
+        SC_DUTY_TOL:           read_value = SC_DATA_W'(track_q.duty_tol);
+        SC_EDGE_TIMEOUT:       read_value = SC_DATA_W'(track_q.edge_timeout);
         SC_TRACK: begin
-          read_value[BLANK_W-1:0]       = track_q.blank;
-          read_value[LOCK_LO+:LOCK_W]   = track_q.lock_periods;
+          read_value[BLANK_W-1:0]     = track_q.blank;
+          read_value[LOCK_LO+:LOCK_W] = track_q.lock_periods;
         end
-        SC_OFFSET:        read_value[OFFSET_W-1:0] = shadow_q.offset;
-        SC_SLOT_MIN:      read_value = SC_DATA_W'(shadow_q.slot_min);
-        SC_FRAME_SHOTS:   read_value = SC_DATA_W'(shadow_q.frame_shots);
+        SC_OFFSET:             read_value[OFFSET_W-1:0] = shadow_q.offset;
+        SC_SLOT_MIN:           read_value = SC_DATA_W'(shadow_q.slot_min);
+        SC_FRAME_SHOTS:        read_value = SC_DATA_W'(shadow_q.frame_shots);
         SC_WINDOWS: begin
-          read_value[WINDOW_W-1:0]          = shadow_q.emit_window;
-          read_value[LANDING_LO+:WINDOW_W]  = shadow_q.landing_window;
+          read_value[WINDOW_W-1:0]         = shadow_q.emit_window;
+          read_value[LANDING_LO+:WINDOW_W] = shadow_q.landing_window;
         end
-        SC_PULSE_ENERGY:  read_value = SC_DATA_W'(shadow_q.pulse_energy);
-        SC_REFILL_PERIOD: read_value = SC_DATA_W'(shadow_q.refill_period);
-        SC_REGION_CAP:    read_value = SC_DATA_W'(shadow_q.region_cap);
-        SC_REGION_REFILL: read_value = SC_DATA_W'(shadow_q.region_refill);
-        SC_GLOBAL_CAP:    read_value = SC_DATA_W'(shadow_q.global_cap);
-        SC_GLOBAL_REFILL: read_value = SC_DATA_W'(shadow_q.global_refill);
+        SC_PULSE_ENERGY:       read_value = SC_DATA_W'(shadow_q.pulse_energy);
+        SC_REFILL_PERIOD:      read_value = SC_DATA_W'(shadow_q.refill_period);
+        SC_REGION_CAP:         read_value = SC_DATA_W'(shadow_q.region_cap);
+        SC_REGION_REFILL:      read_value = SC_DATA_W'(shadow_q.region_refill);
+        SC_GLOBAL_CAP:         read_value = SC_DATA_W'(shadow_q.global_cap);
+        SC_GLOBAL_REFILL:      read_value = SC_DATA_W'(shadow_q.global_refill);
         SC_STROBE_COUNT:       read_value = SC_DATA_W'(count_q[COUNT_STROBE]);
         SC_FIRED_COUNT:        read_value = SC_DATA_W'(count_q[COUNT_FIRED]);
         SC_DENIED_COUNT:       read_value = SC_DATA_W'(count_q[COUNT_DENIED]);
@@ -392,8 +392,8 @@ module kl_sc_regs
         SC_LOG_OVERFLOW_COUNT: read_value = SC_DATA_W'(count_q[COUNT_LOG_OVERFLOW]);
         SC_LOG_GROUP: begin
           if (log_valid) begin
-            read_value[GROUP_W-1:0]               = stat.log_head.group;
-            read_value[LOG_PERIOD_LO+:GROUP_W]    = stat.log_head.period_count;
+            read_value[GROUP_W-1:0]            = stat.log_head.group;
+            read_value[LOG_PERIOD_LO+:GROUP_W] = stat.log_head.period_count;
           end
         end
         SC_LOG_PHASE: begin
@@ -412,8 +412,8 @@ module kl_sc_regs
             };
           end
         end
-        SC_GLOBAL_CREDIT: read_value = sign_extend(stat.global_credit);
-        default:          ;
+        SC_GLOBAL_CREDIT:      read_value = sign_extend(stat.global_credit);
+        default:               ;
       endcase
     end
   end
