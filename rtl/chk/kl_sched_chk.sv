@@ -4,46 +4,61 @@ module kl_sched_chk
 #(
     parameter int COUNTERS = 11
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
+    input logic                                      clk,
+    input logic                                      rst_n,
     // Ports
-    input logic                                         psel_i,
-    input logic                                         penable_i,
-    input logic                                         pwrite_i,
-    input logic                       [SC_ADDR_W-1:0]   paddr_i,
-    input logic                       [SC_DATA_W-1:0]   pwdata_i,
-    input logic                       [          3:0]   pstrb_i,
-    input logic                       [SC_DATA_W-1:0]   prdata_o,
-    input logic                                         pready_o,
-    input logic                                         pslverr_o,
-    input logic                                         irq_o,
-    input logic                                         shot_strobe_o,
-    input logic                       [     ID_W-1:0]   shot_id_o,
-    input logic                                         fire_o,
-    input logic                                         laser_arm_o,
+    input logic                                      psel_i,
+    input logic                                      penable_i,
+    input logic                                      pwrite_i,
+    input logic        [SC_ADDR_W-1:0]               paddr_i,
+    input logic        [SC_DATA_W-1:0]               pwdata_i,
+    input logic        [          3:0]               pstrb_i,
+    input logic        [SC_DATA_W-1:0]               prdata_o,
+    input logic                                      pready_o,
+    input logic                                      pslverr_o,
+    input logic                                      irq_o,
+    input logic                                      shot_strobe_o,
+    input logic        [     ID_W-1:0]               shot_id_o,
+    input logic                                      fire_o,
+    input logic                                      laser_arm_o,
     // Register file
-    input logic                       [    IRQ_W-1:0]   irq_status,
-    input logic                       [    IRQ_W-1:0]   irq_enable,
-    input logic                       [ COUNTERS-1:0]   count_add,
-    input logic                       [ COUNTERS-1:0][SC_CNT_W-1:0] count,
-    input logic                                         fault_enter,
-    input logic                                         lock_enter,
-    input logic                                         log_push,
+    input logic        [    IRQ_W-1:0]               irq_status,
+    input logic        [    IRQ_W-1:0]               irq_enable,
+    input logic        [ COUNTERS-1:0][SC_CNT_W-1:0] count,
+    input logic                                      fault_enter,
+    input logic                                      lock_enter,
+    input logic                                      stat_strobe,
+    input logic                                      stat_fired,
+    input logic                                      stat_denied,
+    input logic                                      stat_late,
+    input logic                                      stat_spacing,
+    input logic                                      stat_missed,
+    input logic                                      stat_fill,
+    input logic                                      stat_emission,
+    input logic                                      stat_missing,
+    input logic                                      stat_unexpected,
+    input logic                                      stat_log_push,
+    input logic                                      stat_log_overflow,
     // Governor
-    input logic                                         fired,
-    input logic                                         unexpected,
-    input logic                       [ REGION_W-1:0]   region,
-    input logic                       [ REGION_W-1:0]   region_next,
-    input logic                                         two_regions,
-    input logic signed                [ CREDIT_W-1:0]   region_credit[REGIONS],
-    input logic signed                [ CREDIT_W-1:0]   global_credit,
-    input logic                       [ ENERGY_W-1:0]   region_cap,
-    input logic                       [ ENERGY_W-1:0]   global_cap,
-    input logic                       [  PULSE_W-1:0]   pulse_energy
+    input logic                                      slot_fired,
+    input logic                                      slot_unexpected,
+    input logic        [ REGION_W-1:0]               slot_region,
+    input logic        [ REGION_W-1:0]               slot_region_next,
+    input logic                                      slot_two_regions,
+    input logic signed [ CREDIT_W-1:0]               region_credit    [REGIONS],
+    input logic signed [ CREDIT_W-1:0]               global_credit,
+    input logic        [ ENERGY_W-1:0]               region_cap,
+    input logic        [ ENERGY_W-1:0]               global_cap,
+    input logic        [  PULSE_W-1:0]               pulse_energy
 );
+  localparam int COUNT_STROBE = 0;
+  localparam int COUNT_FIRED = 1;
+  localparam int COUNT_DENIED = 2;
   localparam int COUNT_LATE = 3;
   localparam int COUNT_SPACING = 4;
-  localparam int COUNT_DENIED = 2;
+  localparam int COUNT_MISSED = 5;
+  localparam int COUNT_FILL = 6;
+  localparam int COUNT_EMIT = 7;
   localparam int COUNT_MISSING = 8;
   localparam int COUNT_UNEXPECTED = 9;
   localparam int COUNT_LOG_OVERFLOW = 10;
@@ -171,9 +186,25 @@ module kl_sched_chk
       rst_n
   ) |-> irq_o == ((irq_status & irq_enable) != '0));
 
-  // Own interrupt events
-  logic [IRQ_W-1:0] irq_event;
-  logic             count_reach;
+  // Own interrupt events, in the order of the counters
+  logic [COUNTERS-1:0] count_add;
+  logic [   IRQ_W-1:0] irq_event;
+  logic                count_reach;
+
+  always_comb begin
+    count_add                     = '0;
+    count_add[COUNT_STROBE]       = stat_strobe;
+    count_add[COUNT_FIRED]        = stat_fired;
+    count_add[COUNT_DENIED]       = stat_denied;
+    count_add[COUNT_LATE]         = stat_late;
+    count_add[COUNT_SPACING]      = stat_spacing;
+    count_add[COUNT_MISSED]       = stat_missed;
+    count_add[COUNT_FILL]         = stat_fill;
+    count_add[COUNT_EMIT]         = stat_emission;
+    count_add[COUNT_MISSING]      = stat_missing;
+    count_add[COUNT_UNEXPECTED]   = stat_unexpected;
+    count_add[COUNT_LOG_OVERFLOW] = stat_log_overflow;
+  end
 
   always_comb begin
     count_reach = 1'b0;
@@ -187,7 +218,7 @@ module kl_sched_chk
     irq_event[IRQ_UNEXPECTED]   = count_add[COUNT_UNEXPECTED];
     irq_event[IRQ_DENIED]       = count_add[COUNT_DENIED];
     irq_event[IRQ_SKIP]         = count_add[COUNT_LATE] || count_add[COUNT_SPACING];
-    irq_event[IRQ_LOG]          = log_push;
+    irq_event[IRQ_LOG]          = stat_log_push;
     irq_event[IRQ_LOG_OVERFLOW] = count_add[COUNT_LOG_OVERFLOW];
     irq_event[IRQ_SATURATION]   = count_reach && !clear_write;
   end
@@ -260,21 +291,20 @@ module kl_sched_chk
       region_next_extra_q <= 1'b0;
       global_extra_q      <= 1'b0;
     end else begin
-      fired_q             <= fired;
-      fired_region_q      <= region;
-      fired_region_next_q <= region_next;
-      fired_two_q         <= two_regions;
-      region_extra_q      <= unexpected && last_valid_q
-          && ((last_region_q == region) || (last_two_q && (last_region_next_q == region)));
-      region_next_extra_q <= unexpected && last_valid_q
-          && ((last_region_q == region_next)
-          || (last_two_q && (last_region_next_q == region_next)));
-      global_extra_q      <= unexpected;
-      if (fired) begin
+      fired_q <= slot_fired;
+      fired_region_q <= slot_region;
+      fired_region_next_q <= slot_region_next;
+      fired_two_q <= slot_two_regions;
+      region_extra_q      <= slot_unexpected && last_valid_q && ((last_region_q == slot_region)
+          || (last_two_q && (last_region_next_q == slot_region)));
+      region_next_extra_q <= slot_unexpected && last_valid_q && ((last_region_q == slot_region_next)
+          || (last_two_q && (last_region_next_q == slot_region_next)));
+      global_extra_q <= slot_unexpected;
+      if (slot_fired) begin
         last_valid_q       <= 1'b1;
-        last_region_q      <= region;
-        last_region_next_q <= region_next;
-        last_two_q         <= two_regions;
+        last_region_q      <= slot_region;
+        last_region_next_q <= slot_region_next;
+        last_two_q         <= slot_two_regions;
       end
     end
   end
