@@ -42,11 +42,13 @@ module kl_sc_tracker
   logic                        rise_known_q;
   logic         [PERIOD_W-1:0] period_run_q;
   logic         [PERIOD_W-1:0] half_run_q;
+  logic                        period_full_q;
   logic                        period_step;
   logic                        measure;
   logic                        last_known_q;
   logic         [PERIOD_W-1:0] last_period_q;
   logic         [PERIOD_W-1:0] last_period_d;
+  logic         [PERIOD_W-1:0] last_period_next;
   logic signed  [  DIFF_W-1:0] jump_over_q;
   logic signed  [  DIFF_W-1:0] jump_under_q;
   logic signed  [  DIFF_W-1:0] duty_over_q;
@@ -86,7 +88,7 @@ module kl_sc_tracker
   // Period checks
   // The counters hold T - T_prev, T_prev - T, 2H - T and T - 2H for a rising edge at the coming
   // edge, so the limits are compared as they stand, whenever they were written.
-  assign period_step = period_run_q != PERIOD_MAX;
+  assign period_step = !period_full_q;
   assign measure = rise && rise_known_q;
   assign jump_limit = DIFF_W'(cfg.track.t_jump);
   assign duty_limit = DIFF_W'({cfg.track.duty_tol, 1'b0});
@@ -174,11 +176,14 @@ module kl_sc_tracker
   end
 
   // Running period and half
+  // The saturation of the running period is kept in a flop of its own, because it steps all four
+  // difference counters and a compare of 27 bits in front of them would lengthen their paths.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rise_known_q <= 1'b0;
-      period_run_q <= '0;
-      half_run_q   <= '0;
+      rise_known_q  <= 1'b0;
+      period_run_q  <= '0;
+      period_full_q <= 1'b0;
+      half_run_q    <= '0;
     end else begin
       if (enter_acquire || lose_run) begin
         rise_known_q <= 1'b0;
@@ -186,9 +191,11 @@ module kl_sc_tracker
         rise_known_q <= 1'b1;
       end
       if (rise) begin
-        period_run_q <= PERIOD_W'(1);
+        period_run_q  <= PERIOD_W'(1);
+        period_full_q <= 1'b0;
       end else if (period_step) begin
-        period_run_q <= period_run_q + 1'b1;
+        period_run_q  <= period_run_q + 1'b1;
+        period_full_q <= period_run_q == PERIOD_MAX - 1'b1;
       end
       if (fall) begin
         half_run_q <= period_run_q;
@@ -198,8 +205,10 @@ module kl_sc_tracker
 
   // Previous period and the jump counters
   // Every accepted rising edge restarts T at 1, so the jump counters restart at 1 - T_prev and
-  // T_prev - 1 with T_prev as it stands after the edge.
+  // T_prev - 1 with T_prev as it stands after the edge. That T_prev is chosen by the registered
+  // rise_known_q rather than by the edge decision, so the subtraction runs beside the compares.
   assign last_period_d = measure ? period_run_q : last_period_q;
+  assign last_period_next = rise_known_q ? period_run_q : last_period_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -215,8 +224,8 @@ module kl_sc_tracker
       end
       last_period_q <= last_period_d;
       if (rise) begin
-        jump_over_q  <= DIFF_W'(1) - DIFF_W'(last_period_d);
-        jump_under_q <= DIFF_W'(last_period_d) - DIFF_W'(1);
+        jump_over_q  <= DIFF_W'(1) - DIFF_W'(last_period_next);
+        jump_under_q <= DIFF_W'(last_period_next) - DIFF_W'(1);
       end else begin
         jump_over_q  <= jump_over_q + DIFF_W'(period_step);
         jump_under_q <= jump_under_q - DIFF_W'(period_step);
