@@ -16,7 +16,9 @@ bind kl_sc_tracker kl_sc_track_chk u_track_chk (
     .cause_q       (track.cause_q),
     .arm_q         (track.arm_q),
     .fault_enter   (track.fault_enter),
-    .lock_enter    (track.lock_enter)
+    .lock_enter    (track.lock_enter),
+    .period_run_q  (period_run_q),
+    .period_full_q (period_full_q)
 );
 
 bind kl_sc_emit kl_sc_emit_chk u_emit_chk (

@@ -2,23 +2,25 @@
 module kl_sc_track_chk
   import kl_sc_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       ok_i,
-    input logic                       enable_d,
-    input logic                       fault_clear,
-    input logic         [ LOCK_W-1:0] lock_periods,
-    input logic                       load,
-    input logic                       unexpected,
-    input lock_state_e                state_q,
-    input lock_state_e                state_d,
-    input logic                       rise,
-    input logic         [GROUP_W-1:0] period_count_q,
-    input logic         [ LOCK_W-1:0] good_count_q,
-    input fault_cause_t               cause_q,
-    input logic                       arm_q,
-    input logic                       fault_enter,
-    input logic                       lock_enter
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        ok_i,
+    input logic                        enable_d,
+    input logic                        fault_clear,
+    input logic         [  LOCK_W-1:0] lock_periods,
+    input logic                        load,
+    input logic                        unexpected,
+    input lock_state_e                 state_q,
+    input lock_state_e                 state_d,
+    input logic                        rise,
+    input logic         [ GROUP_W-1:0] period_count_q,
+    input logic         [  LOCK_W-1:0] good_count_q,
+    input fault_cause_t                cause_q,
+    input logic                        arm_q,
+    input logic                        fault_enter,
+    input logic                        lock_enter,
+    input logic         [PERIOD_W-1:0] period_run_q,
+    input logic                        period_full_q
 );
 
   localparam logic [LOCK_W-1:0] GOOD_MAX = '1;
@@ -124,6 +126,10 @@ module kl_sc_track_chk
   )) || (good_count_q == $past(
       good_count_q + 1'b1
   )));
+
+  // The saturation flag follows the running period
+  a_period_full :
+  assert property (@(posedge clk) rst_n |=> period_full_q == (period_run_q == PERIOD_MAX));
 
   a_good_saturates :
   assert property (@(posedge clk) rst_n && (good_count_q == GOOD_MAX)
