@@ -417,7 +417,7 @@ module tb_kl_sc_tracker;
   // Scene settings
   task automatic scene_setup(input int scene);
     int style;
-    style = $urandom_range(9);
+    style = scene % 10;
     mirror_period = 120 + $urandom_range(480);
     mirror_duty = 50;
     jitter = $urandom_range(3);
