@@ -173,6 +173,7 @@ package kl_sc_plant_pkg;
     real                   stop_phase = 0.0;
     real                   stopped_period = 0.0;
     bit                    ok_level = 1;
+    bit                    running = 0;
     real                   ok_changes[$];
     bit                    sense_level;
     bit                    planned_level;
@@ -184,7 +185,7 @@ package kl_sc_plant_pkg;
     endfunction
 
     // Sets the mirror running at the given phase (in periods) from now, and drives its inputs
-    function void start(real period, real phase);
+    task start(real period, real phase);
       real tau = now_cycles();
       cursor_tau = tau;
       cursor_phase = phase;
@@ -195,7 +196,13 @@ package kl_sc_plant_pkg;
       planned_level = sense_level;
       vif.sense = sense_level;
       vif.ok = ok_level;
-    endfunction
+      if (!running) begin
+        running = 1;
+        fork
+          run();
+        join_none
+      end
+    endtask
 
     function real phase_at(real tau);
       for (int index = anchors.size() - 1; index >= 0; index--) begin
@@ -307,10 +314,13 @@ package kl_sc_plant_pkg;
 
     // Plans the next crossing after the cursor
     local task plan_next();
+      // The level decides the kind, so that a change of duty never plans two alike
       real base = $floor(cursor_phase);
-      real target = (cursor_phase - base < duty) ? base + duty : base + 1.0;
-      real tau = cursor_tau + (target - cursor_phase) * cursor_period;
-      bit  rising = (target == base + 1.0);
+      bit  rising = !planned_level;
+      real target = rising ? base + 1.0 : base + duty;
+      real tau;
+      if (target <= cursor_phase) target = cursor_phase + 1.0e-6;
+      tau = cursor_tau + (target - cursor_phase) * cursor_period;
       if (rising) begin
         cursor_period = next_period(cursor_period);
         anchors.push_back('{tau: tau, phase: target, rate: 1.0 / cursor_period});
@@ -407,6 +417,11 @@ package kl_sc_plant_pkg;
     task lose_amplitude(real ok_lag);
       amplitude = 0.2;
       set_ok_at(0, now_cycles() + ok_lag);
+    endtask
+
+    task lose_amplitude_at_edge(longint ok_edge);
+      amplitude = 0.2;
+      set_ok_at_edge(0, ok_edge);
     endtask
 
     task restore_amplitude(real ok_lag);
