@@ -17,6 +17,7 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/gl.mk
 include dv/cov/coverage.mk
+include dv/stb/sched.mk
 
 RTL_F       := rtl/kl.f
 SIM_F       := rtl/kl_sim.f
