@@ -529,3 +529,93 @@ the point on seeds 1 and 2.
    * - ``c_xc_apb_first_setup``, ``c_xc_apb_first_access``
      - A setup phase, or an access phase that waited through reset, at the first edge after reset
      - ``reset_mid``, ``reset_edges`` (setup), ``reset_mid``, ``reset_access`` (access)
+
+Scheduler
+---------
+
+``kl_sched`` has a testbench of its own (``dv/stb``) on a plant of a resonant mirror, a laser driver
+and an energy meter. The mirror's comparator has a delay, jitter and chatter, its period drifts or
+jumps, and it can stop at any phase or lose its amplitude, which drops mirror OK. The driver fires
+each fired and armed strobe after a random code delay of up to the span and toggles its emission line
+a fixed latency after the pulse, and tests can drop a pulse or add one with no slot.
+``dv/model/kl_sched_check.py`` replays the scene through the scheduler's model, which was written
+from the interface specification alone, and compares every output and every APB response exactly.
+
+The meter checks the energy bound of the specification in every run: for every region and the field
+and every interval, the energy of the fired slots' pulses is at most the cap in effect at the
+interval's start plus the refills of its ticks. A pulse is placed in the region where it truly
+landed, from the mirror's phase at its emission, not in the region that the design charged. While a
+stopped mirror holds its angle, its pulses are held to the specification's figure for a stopped
+mirror instead of the regions' caps. A run is ``make sched-NAME.SEED`` on seeds 1 and 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - feature or corner case
+     - tests
+   * - Lock through comparator chatter and jitter, a blank shorter than the chatter, a relock after
+       a disable
+     - ``lock``
+   * - A period drifting both ways within ``T_JUMP``, then past it
+     - ``drift``
+   * - Period jumps past and within ``T_JUMP``, a period out of range, a wrong duty
+     - ``period_jump``
+   * - A mirror stopped at a random phase, the stall one edge before, at and after a slot, a stall
+       while acquiring, and the stopped mirror's pulses against the specification's figure
+     - ``stall``
+   * - Mirror OK falling around a slot, at random, while acquiring and while Off, and short glitches
+     - ``mirror_ok``
+   * - Denials and refills at caps of a few pulses, caps of 0, a refill at every edge
+     - ``energy``
+   * - A cap lowered while Locked, clipped at the rising edge at which it takes effect (SR2)
+     - ``cap_lower``
+   * - Slots near the edge of a segment of another region at the largest span, checked at the true
+       landing angle (SR4)
+     - ``region_edges``
+   * - ``SLOT_MIN`` written below its floor and around it (SR3)
+     - ``slot_min_floor``
+   * - Swaps while Off, acquiring, in Fault and at an accepted rising edge, a second request while
+       one is pending, a table write at the swap
+     - ``swap``, ``collisions``
+   * - Late slots, spacing skips and walks cut short
+     - ``skips``
+   * - Group completions at a segment with FIRE clear, at a fault and at a disable, each log entry's
+       end
+     - ``completion``
+   * - The frame log overflowing, pops and head reads at a push, pops of an empty log
+     - ``log_overflow``, ``collisions``
+   * - Missing and unexpected emissions, toggles at the end of a window, at the next fired strobe and
+       at a fired slot's edge
+     - ``emissions``, ``collisions``
+   * - Resets of the scheduler alone in mid-traffic, each followed by an access at the first edge
+       after it or by one whose access phase spans its end
+     - ``reset_mid``
+   * - Every case of the specification's list of requests that meet at one edge, and unmapped,
+       read-only, partial-strobe and unaligned accesses
+     - ``collisions``
+
+The plan's targets are measured by the testbench from the plant's record, and a run fails when it
+misses one. Each has a make target that prints the figures of its runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - target
+     - make target (runs)
+   * - Slots spaced at ``SLOT_MIN`` (834 and 1,050) with credit to spare all fire, with no skip
+     - ``sched-target-throughput`` (``throughput``)
+   * - Phase accuracy at 2 kHz and at 50 Hz with 10 ppm drift per period, jitter and chatter
+     - ``sched-target-phase`` (``phase``), ``sched-target-phase50`` (``phase50``)
+   * - Fault reaction to mirror OK falling and to a stopped mirror
+     - ``sched-target-fault`` (``mirror_ok``, ``stall``)
+   * - A clean mirror fires within ``LOCK_PERIODS`` + 2 periods of ``ENABLE``
+     - ``sched-target-lock`` (``lock_time``)
+   * - The energy bound
+     - ``sched-target-energy`` (every run)
+
+``make sched-probe`` runs seven probes that program the design against the testbench's plan or
+mislead the testbench, at least one for each target and for the energy bound, and fails unless each
+of them makes its run fail. ``make sched-plant`` checks the plant alone, including the meter against
+a brute-force count over every pair of edges.
