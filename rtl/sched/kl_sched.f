@@ -10,4 +10,9 @@ rtl/sched/kl_sc_tracker.sv
 rtl/sched/kl_sc_emit.sv
 rtl/sched/kl_sc_governor.sv
 rtl/sched/kl_sc_regs.sv
+rtl/sched/kl_sc_edge_mult.sv
+rtl/sched/kl_sc_walk.sv
+rtl/sched/kl_sc_group.sv
+rtl/sched/kl_sc_table.sv
+rtl/sched/kl_sc_planner.sv
 rtl/sched/kl_sched.sv
