@@ -67,11 +67,13 @@ elab-%:
 	@echo "elab $*: clean"
 
 # Unit testbenches: each has a top module and may have a vector generator
-UNITS          := hist coates echo weather ingest regs sc_tracker
+UNITS          := hist coates echo weather ingest regs sc_tracker sc_planner
 UNIT_TOP_echo  := tb_kl_pass2
 UNIT_GEN_echo  := gen_cases.py
 UNIT_DUT_echo  := kl_pass2
 UNIT_DUT_sc_tracker := kl_sc_tracker kl_sc_emit
+UNIT_DUT_sc_planner := kl_sc_planner kl_sc_walk kl_sc_group kl_sc_table kl_sc_edge_mult kl_ram_1rw \
+                       fakeram7_128x64
 unit_top        = $(or $(UNIT_TOP_$(1)),tb_kl_$(1))
 unit_gen        = $(or $(UNIT_GEN_$(1)),gen.py)
 unit_dut        = $(or $(UNIT_DUT_$(1)),kl_$(1))
