@@ -2,45 +2,45 @@
 module kl_sc_planner_flat
   import kl_sc_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         cfg_swap,
-    input  logic                         cfg_log_pop,
-    input  sched_cfg_t                   cfg_active,
-    input  lock_state_e                  track_state_q,
-    input  lock_state_e                  track_state_d,
-    input  logic                         track_rise,
-    input  logic       [   PERIOD_W-1:0] track_period_d,
-    input  logic       [    GROUP_W-1:0] track_period_count_q,
-    output logic                         slot_slot,
-    output logic       [   REGION_W-1:0] slot_region,
-    output logic       [   REGION_W-1:0] slot_region_next,
-    output logic                         slot_two_regions,
-    input  logic                         slot_permit,
-    output logic                         slot_fired,
-    output logic                         stat_strobe,
-    output logic                         stat_fired,
-    output logic                         stat_denied,
-    output logic                         stat_late,
-    output logic                         stat_spacing,
-    output logic                         stat_missed,
-    output logic                         stat_fill,
-    output logic                         stat_log_push,
-    output logic                         stat_log_overflow,
-    output logic                         stat_active_bank,
-    output logic                         stat_swap_pending,
-    output logic                         stat_completing,
-    output logic       [       ID_W-1:0] stat_next_id,
-    output log_entry_t                   stat_log_head,
-    output logic       [LOG_LEVEL_W-1:0] stat_log_level,
-    input  logic                         table_read,
-    input  logic                         table_write,
-    input  logic       [ SEG_ADDR_W-1:0] table_addr,
-    input  logic       [      SEG_W-1:0] table_wdata,
-    output logic       [      SEG_W-1:0] table_rdata,
-    output logic                         shot_strobe_o,
-    output logic       [       ID_W-1:0] shot_id_o,
-    output logic                         fire_o
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          cfg_swap,
+    input  logic                          cfg_log_pop,
+    input  sched_cfg_t                    cfg_active,
+    input  lock_state_e                   track_state_q,
+    input  lock_state_e                   track_state_d,
+    input  logic                          track_rise,
+    input  logic        [   PERIOD_W-1:0] track_period_d,
+    input  logic        [    GROUP_W-1:0] track_period_count_q,
+    output logic                          slot_slot,
+    output logic        [   REGION_W-1:0] slot_region,
+    output logic        [   REGION_W-1:0] slot_region_next,
+    output logic                          slot_two_regions,
+    input  logic                          slot_permit,
+    output logic                          slot_fired,
+    output logic                          stat_strobe,
+    output logic                          stat_fired,
+    output logic                          stat_denied,
+    output logic                          stat_late,
+    output logic                          stat_spacing,
+    output logic                          stat_missed,
+    output logic                          stat_fill,
+    output logic                          stat_log_push,
+    output logic                          stat_log_overflow,
+    output logic                          stat_active_bank,
+    output logic                          stat_swap_pending,
+    output logic                          stat_completing,
+    output logic        [       ID_W-1:0] stat_next_id,
+    output log_entry_t                    stat_log_head,
+    output logic        [LOG_LEVEL_W-1:0] stat_log_level,
+    input  logic                          table_read,
+    input  logic                          table_write,
+    input  logic        [ SEG_ADDR_W-1:0] table_addr,
+    input  logic        [      SEG_W-1:0] table_wdata,
+    output logic        [      SEG_W-1:0] table_rdata,
+    output logic                          shot_strobe_o,
+    output logic        [       ID_W-1:0] shot_id_o,
+    output logic                          fire_o
 );
 
   kl_sc_cfg_if u_cfg_if ();
@@ -50,19 +50,19 @@ module kl_sc_planner_flat
   kl_sc_table_if u_table_if ();
 
   // Inputs
-  assign u_cfg_if.swap              = cfg_swap;
-  assign u_cfg_if.log_pop           = cfg_log_pop;
-  assign u_cfg_if.active            = cfg_active;
-  assign u_track_if.state_q         = track_state_q;
-  assign u_track_if.state_d         = track_state_d;
-  assign u_track_if.rise            = track_rise;
-  assign u_track_if.period_d        = track_period_d;
-  assign u_track_if.period_count_q  = track_period_count_q;
-  assign u_slot_if.permit           = slot_permit;
-  assign u_table_if.read            = table_read;
-  assign u_table_if.write           = table_write;
-  assign u_table_if.addr            = table_addr;
-  assign u_table_if.wdata           = table_wdata;
+  assign u_cfg_if.swap             = cfg_swap;
+  assign u_cfg_if.log_pop          = cfg_log_pop;
+  assign u_cfg_if.active           = cfg_active;
+  assign u_track_if.state_q        = track_state_q;
+  assign u_track_if.state_d        = track_state_d;
+  assign u_track_if.rise           = track_rise;
+  assign u_track_if.period_d       = track_period_d;
+  assign u_track_if.period_count_q = track_period_count_q;
+  assign u_slot_if.permit          = slot_permit;
+  assign u_table_if.read           = table_read;
+  assign u_table_if.write          = table_write;
+  assign u_table_if.addr           = table_addr;
+  assign u_table_if.wdata          = table_wdata;
 
   kl_sc_planner u_planner (
       .clk          (clk),

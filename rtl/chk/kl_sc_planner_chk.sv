@@ -2,32 +2,32 @@
 module kl_sc_planner_chk
   import kl_sc_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  shot_strobe_o,
-    input logic              [         ID_W-1:0] shot_id_o,
-    input logic                                  fire_o,
-    input lock_state_e                           state_q,
-    input lock_state_e                           state_d,
-    input logic                                  permit,
-    input logic              [   SLOT_MIN_W-1:0] slot_min,
-    input logic              [      SHOTS_W-1:0] frame_shots,
-    input logic                                  strobe,
-    input logic                                  walk_slot,
-    input logic                                  fill,
-    input logic                                  fired,
-    input logic                                  denied,
-    input logic                                  log_push,
-    input logic              [  LOG_COUNT_W-1:0] log_fired,
-    input logic              [  LOG_COUNT_W-1:0] log_denied,
-    input logic              [  LOG_COUNT_W-1:0] log_filled,
-    input logic              [  LOG_LEVEL_W-1:0] log_level,
-    input logic                                  active_bank,
-    input logic                                  table_read,
-    input logic                                  port_read,
-    input logic                                  port_write,
-    input logic              [              1:0] ram_en,
-    input logic              [              1:0] ram_we
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          shot_strobe_o,
+    input logic        [       ID_W-1:0] shot_id_o,
+    input logic                          fire_o,
+    input lock_state_e                   state_q,
+    input lock_state_e                   state_d,
+    input logic                          permit,
+    input logic        [ SLOT_MIN_W-1:0] slot_min,
+    input logic        [    SHOTS_W-1:0] frame_shots,
+    input logic                          strobe,
+    input logic                          walk_slot,
+    input logic                          fill,
+    input logic                          fired,
+    input logic                          denied,
+    input logic                          log_push,
+    input logic        [LOG_COUNT_W-1:0] log_fired,
+    input logic        [LOG_COUNT_W-1:0] log_denied,
+    input logic        [LOG_COUNT_W-1:0] log_filled,
+    input logic        [LOG_LEVEL_W-1:0] log_level,
+    input logic                          active_bank,
+    input logic                          table_read,
+    input logic                          port_read,
+    input logic                          port_write,
+    input logic        [            1:0] ram_en,
+    input logic        [            1:0] ram_we
 );
 
   localparam int SinceW = SLOT_MIN_W + 1;
@@ -107,8 +107,9 @@ module kl_sc_planner_chk
   assert property (@(posedge clk) disable iff (!rst_n) fire_o |-> shot_strobe_o);
 
   a_fire_locked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fire_o |-> $past((state_q == ST_LOCKED) && (state_d == ST_LOCKED) && permit));
+  assert property (@(posedge clk) disable iff (!rst_n) fire_o |-> $past(
+      (state_q == ST_LOCKED) && (state_d == ST_LOCKED) && permit
+  ));
 
   a_fire_walk_only :
   assert property (@(posedge clk) disable iff (!rst_n) fired |-> walk_slot);

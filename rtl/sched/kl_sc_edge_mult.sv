@@ -7,7 +7,7 @@ module kl_sc_edge_mult
   import kl_sc_pkg::*;
 (
     input  logic                clk,
-    input  logic [ PHASE_W:0]   phase,
+    input  logic [   PHASE_W:0] phase,
     input  logic [PERIOD_W-1:0] period,
     input  logic [  TIME_W-1:0] base,
     output logic [  TIME_W-1:0] edge_time

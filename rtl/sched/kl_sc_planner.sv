@@ -6,16 +6,16 @@
 module kl_sc_planner
   import kl_sc_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-           kl_sc_cfg_if.planner          cfg,
-           kl_sc_track_if.user           track,
-           kl_sc_slot_if.planner         slot,
-           kl_sc_stat_if.planner         stat,
-           kl_sc_table_if.planner        table_port,
-    output logic                         shot_strobe_o,
-    output logic              [ID_W-1:0] shot_id_o,
-    output logic                         fire_o
+    input  logic                             clk,
+    input  logic                             rst_n,
+           kl_sc_cfg_if.planner              cfg,
+           kl_sc_track_if.user               track,
+           kl_sc_slot_if.planner             slot,
+           kl_sc_stat_if.planner             stat,
+           kl_sc_table_if.planner            table_port,
+    output logic                             shot_strobe_o,
+    output logic                  [ID_W-1:0] shot_id_o,
+    output logic                             fire_o
 );
 
   localparam int GapW = SLOT_MIN_W + 1;

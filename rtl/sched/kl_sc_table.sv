@@ -4,21 +4,21 @@
 module kl_sc_table
   import kl_sc_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  swap,
-    input  logic                  locked,
-    input  logic                  rise,
-    input  logic                  walk_read,
-    input  logic [SEG_ADDR_W-1:0] walk_addr,
-    output segment_t              walk_data,
-    input  logic                  port_read,
-    input  logic                  port_write,
-    input  logic [SEG_ADDR_W-1:0] port_addr,
-    input  logic [     SEG_W-1:0] port_wdata,
-    output logic [     SEG_W-1:0] port_rdata,
-    output logic                  active_bank,
-    output logic                  swap_pending
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      swap,
+    input  logic                      locked,
+    input  logic                      rise,
+    input  logic                      walk_read,
+    input  logic     [SEG_ADDR_W-1:0] walk_addr,
+    output segment_t                  walk_data,
+    input  logic                      port_read,
+    input  logic                      port_write,
+    input  logic     [SEG_ADDR_W-1:0] port_addr,
+    input  logic     [     SEG_W-1:0] port_wdata,
+    output logic     [     SEG_W-1:0] port_rdata,
+    output logic                      active_bank,
+    output logic                      swap_pending
 );
 
   localparam int Banks = 2;

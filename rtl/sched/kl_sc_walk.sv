@@ -304,14 +304,14 @@ module kl_sc_walk
   logic unused_entry;
   assign unused_entry = ^{current_q.reserved, current_q.start};
 
-  assign slot        = slot_now;
-  assign slot_phase  = phase_q;
-  assign region      = current_q.region;
-  assign region_next = region_next_q;
-  assign two_regions = two_q;
-  assign fire_clear  = resolve_clear;
-  assign late        = resolve_late;
-  assign spacing     = resolve_spacing;
-  assign missed      = start && walk_q;
+  assign slot         = slot_now;
+  assign slot_phase   = phase_q;
+  assign region       = current_q.region;
+  assign region_next  = region_next_q;
+  assign two_regions  = two_q;
+  assign fire_clear   = resolve_clear;
+  assign late         = resolve_late;
+  assign spacing      = resolve_spacing;
+  assign missed       = start && walk_q;
 
 endmodule

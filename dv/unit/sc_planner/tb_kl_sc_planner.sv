@@ -100,7 +100,9 @@ module tb_kl_sc_planner;
     if (file == 0) begin
       $fatal(1, "no stim.txt");
     end
-    while ($fgets(text, file)) begin
+    while ($fgets(
+        text, file
+    )) begin
       fields = $sscanf(text, "%d %s %d %d %d %d", edge_number, kind, a, b, c, d);
       if (fields < 2) begin
         continue;
@@ -119,14 +121,14 @@ module tb_kl_sc_planner;
           settings_at[edge_number].frame_shots = SHOTS_W'(c);
           settings_at[edge_number].landing_window = WINDOW_W'(d);
         end
-        "swap": swap_at[edge_number] = 1'b1;
-        "pop": pop_at[edge_number] = 1'b1;
-        "read": read_at[edge_number] = int'(a);
+        "swap":  swap_at[edge_number] = 1'b1;
+        "pop":   pop_at[edge_number] = 1'b1;
+        "read":  read_at[edge_number] = int'(a);
         "write": begin
           write_index_at[edge_number] = int'(a);
-          write_word_at[edge_number] = {b[31:0], c[31:0]};
+          write_word_at[edge_number]  = {b[31:0], c[31:0]};
         end
-        "end": finish = edge_number;
+        "end":   finish = edge_number;
         default: $fatal(1, "stim.txt: %s", text);
       endcase
     end
@@ -142,7 +144,9 @@ module tb_kl_sc_planner;
     if (file == 0) begin
       $fatal(1, "no expect.txt");
     end
-    while (!$feof(file)) begin
+    while (!$feof(
+        file
+    )) begin
       code = $fscanf(file, "%d", row[0]);
       if (code != 1) begin
         break;
@@ -190,7 +194,9 @@ module tb_kl_sc_planner;
     if (file == 0) begin
       $fatal(1, "no mult.txt");
     end
-    while (!$feof(file)) begin
+    while (!$feof(
+        file
+    )) begin
       code = $fscanf(file, "%h %h %h %h", phase, period, base, result);
       if (code != 4) begin
         break;
@@ -201,8 +207,14 @@ module tb_kl_sc_planner;
       mult_base   = base;
       repeat (MultEdges) @(negedge clk);
       if (mult_edge !== result) begin
-        fail($sformatf("multiplier: phase %h period %h base %h gives %h, expected %h", phase,
-                       period, base, mult_edge, result));
+        fail($sformatf(
+             "multiplier: phase %h period %h base %h gives %h, expected %h",
+             phase,
+             period,
+             base,
+             mult_edge,
+             result
+             ));
       end
       mult_checked++;
     end
@@ -230,28 +242,30 @@ module tb_kl_sc_planner;
 
   task automatic drive(longint edge_number);
     if (settings_at.exists(edge_number - 1)) begin
-      settings = settings_at[edge_number - 1];
+      settings = settings_at[edge_number-1];
     end
-    u_cfg_if.active.offset         = settings.offset;
-    u_cfg_if.active.slot_min       = settings.slot_min;
-    u_cfg_if.active.frame_shots    = settings.frame_shots;
+    u_cfg_if.active.offset = settings.offset;
+    u_cfg_if.active.slot_min = settings.slot_min;
+    u_cfg_if.active.frame_shots = settings.frame_shots;
     u_cfg_if.active.landing_window = settings.landing_window;
-    u_cfg_if.swap                  = swap_at.exists(edge_number);
-    u_cfg_if.log_pop               = pop_at.exists(edge_number);
+    u_cfg_if.swap = swap_at.exists(edge_number);
+    u_cfg_if.log_pop = pop_at.exists(edge_number);
 
-    u_track_if.state_q             = state;
-    u_track_if.state_d             = state_at.exists(edge_number) ? lock_state_e'(state_at[edge_number]) : state;
-    u_track_if.rise                = rise_period.exists(edge_number);
-    u_track_if.period_d            = rise_period.exists(edge_number) ? PERIOD_W'(rise_period[edge_number]) : '0;
-    u_track_if.period_count_q      = period_count;
+    u_track_if.state_q = state;
+    u_track_if.state_d = state_at.exists(edge_number) ? lock_state_e'(state_at[edge_number]) :
+        state;
+    u_track_if.rise = rise_period.exists(edge_number);
+    u_track_if.period_d = rise_period.exists(edge_number) ? PERIOD_W'(rise_period[edge_number]) :
+        '0;
+    u_track_if.period_count_q = period_count;
 
-    u_slot_if.permit               = permit(edge_number);
+    u_slot_if.permit = permit(edge_number);
 
-    u_table_if.read                = read_at.exists(edge_number);
-    u_table_if.write               = write_index_at.exists(edge_number);
-    u_table_if.addr                = read_at.exists(edge_number) ? SEG_ADDR_W'(read_at[edge_number]) :
+    u_table_if.read = read_at.exists(edge_number);
+    u_table_if.write = write_index_at.exists(edge_number);
+    u_table_if.addr = read_at.exists(edge_number) ? SEG_ADDR_W'(read_at[edge_number]) :
         write_index_at.exists(edge_number) ? SEG_ADDR_W'(write_index_at[edge_number]) : '0;
-    u_table_if.wdata               = write_index_at.exists(edge_number) ? write_word_at[edge_number] : '0;
+    u_table_if.wdata = write_index_at.exists(edge_number) ? write_word_at[edge_number] : '0;
   endtask
 
   // Pulses at the coming edge_number
@@ -266,12 +280,12 @@ module tb_kl_sc_planner;
     row[ColPush] = u_stat_if.log_push;
     row[10] = u_stat_if.log_overflow;
     if (u_slot_if.slot) begin
-      row[ColRegion] = u_slot_if.region;
+      row[ColRegion]   = u_slot_if.region;
       row[ColRegion+1] = u_slot_if.region_next;
       row[ColRegion+2] = u_slot_if.two_regions;
     end
     if (u_stat_if.log_push) begin
-      row[ColEntry] = u_dut.u_group.entry.group;
+      row[ColEntry]   = u_dut.u_group.entry.group;
       row[ColEntry+1] = u_dut.u_group.entry.period_count;
       row[ColEntry+2] = u_dut.u_group.entry.first_phase;
       row[ColEntry+3] = u_dut.u_group.entry.fired;
@@ -282,12 +296,21 @@ module tb_kl_sc_planner;
 
     // The strobe's own view across the interfaces
     if (u_slot_if.slot !== (u_stat_if.strobe && !u_stat_if.fill)) begin
-      fail($sformatf("edge_number %0d: slot %b with strobe %b and fill %b", edge_number, u_slot_if.slot,
-                     u_stat_if.strobe, u_stat_if.fill));
+      fail($sformatf(
+           "edge_number %0d: slot %b with strobe %b and fill %b",
+           edge_number,
+           u_slot_if.slot,
+           u_stat_if.strobe,
+           u_stat_if.fill
+           ));
     end
     if ((u_slot_if.fired !== u_stat_if.fired) || (u_stat_if.fired && !u_slot_if.slot)) begin
-      fail($sformatf("edge_number %0d: fired %b to the governor, %b counted", edge_number, u_slot_if.fired,
-                     u_stat_if.fired));
+      fail($sformatf(
+           "edge_number %0d: fired %b to the governor, %b counted",
+           edge_number,
+           u_slot_if.fired,
+           u_stat_if.fired
+           ));
     end
   endtask
 
@@ -309,7 +332,7 @@ module tb_kl_sc_planner;
     row[ColStatus+10] = u_stat_if.log_head.filled;
     row[ColStatus+11] = u_stat_if.log_head.group_end;
     if (pending_read) begin
-      row[ColRead] = 1;
+      row[ColRead]   = 1;
       row[ColRead+1] = u_table_if.rdata[63:32];
       row[ColRead+2] = u_table_if.rdata[31:0];
     end
@@ -339,8 +362,16 @@ module tb_kl_sc_planner;
     if (theirs) begin
       compared++;
       if (row != expected[next_expected]) begin
-        fail($sformatf("edge_number %0d\n  seen    %s\n  expected%s", row[ColEdge], show(row),
-                       show(expected[next_expected])));
+        fail($sformatf(
+             "edge_number %0d\n  seen    %s\n  expected%s",
+             row[ColEdge],
+             show(
+                 row
+             ),
+             show(
+                 expected[next_expected]
+             )
+             ));
       end
       next_expected++;
     end else if (ours) begin
@@ -403,8 +434,11 @@ module tb_kl_sc_planner;
 
     wait (mult_done);
     if (next_expected != expected.size()) begin
-      fail($sformatf("%0d expected lines not reached, next at edge_number %0d",
-                     expected.size() - next_expected, expected[next_expected][ColEdge]));
+      fail($sformatf(
+           "%0d expected lines not reached, next at edge_number %0d",
+           expected.size() - next_expected,
+           expected[next_expected][ColEdge]
+           ));
     end
     if (errors == 0) begin
       $display("tb_kl_sc_planner: PASS, %0d edges, %0d event lines matched, %0d multiplier vectors",
