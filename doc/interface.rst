@@ -1324,7 +1324,14 @@ Lock states
      - No edge is accepted. Stays until ``CTRL.FAULT_CLEAR`` is written 1 at edge *w* with ``ENABLE``
        staying 1, which enters Acquire at *w*.
 
-Clearing ``ENABLE`` enters Off from any state at the edge of the write. ``laser_arm_o`` is high after
+Clearing ``ENABLE`` enters Off from any state at the edge of the write, and Off wins over a fault found at
+that edge, which then sets no ``FAULT_CAUSE`` bit. Acceptance depends on the state before an edge, so an
+edge at the edge that clears ``ENABLE`` is still accepted and measured. Mirror OK seen low at the edge of
+an accepted rising edge lets that edge measure its period, but the count goes to 0 and the edge is
+forgotten as the previous rising edge. The count of good periods goes on while Locked (a bad period, a
+stall or mirror OK low sets it to 0), is held in Off and Fault, and is 0 on entering Acquire. A
+``FAULT_CLEAR`` at the edge that enters Fault leaves the new causes set. ``EDGE_TIMEOUT`` must be larger
+than ``BLANK``, or every stall restarts the blank and no edge is ever accepted. ``laser_arm_o`` is high after
 every edge after which the state is Locked, so it falls at the edge at which a fault is found. The
 count of good periods saturates at 255 and reads in ``STATUS``. ``PERIOD_COUNT`` counts every accepted
 rising edge since reset, modulo 65,536, and ``PERIOD`` and ``HALF`` hold the last T and H measured.
