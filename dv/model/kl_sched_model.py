@@ -4,7 +4,7 @@
 import argparse
 import sys
 from bisect import bisect_right
-from collections import deque
+from collections import Counter, deque
 from dataclasses import dataclass, field
 
 # Lock states
@@ -116,6 +116,40 @@ UNEXPECTED = 9
 LOG_OVERFLOW = 10
 COUNTER_NAMES = ("STROBE", "FIRED", "DENIED", "LATE", "SPACING", "MISSED", "FILL", "EMIT",
                  "MISSING", "UNEXPECTED", "LOG_OVERFLOW")
+
+# Meetings of requests at one edge, and readings that only some scenes can tell apart
+CORNERS = (
+    "step or slot at an accepted rising edge",
+    "step or slot at the edge that leaves Locked",
+    "ENABLE cleared at a slot",
+    "unexpected emission at a slot",
+    "walk slot while a completion runs",
+    "refill tick at a fired slot",
+    "slot charged to two regions",
+    "governor settings change at a rising edge while Locked",
+    "SWAP written while not Locked",
+    "SWAP written while Locked",
+    "SWAP written while Locked at an accepted rising edge",
+    "SWAP written while one is pending",
+    "emission at the edge that closes its window",
+    "emission at a new fired strobe",
+    "frame-log push and LOG_POP, log empty",
+    "frame-log push and LOG_POP, log partly filled",
+    "frame-log push and LOG_POP, log full",
+    "frame-log push and a read of the head",
+    "STAT_CLEAR and a counter increment",
+    "W1C and a new interrupt event of the same bit",
+    "mirror OK low at an accepted rising edge",
+    "fault found at the edge that clears ENABLE",
+    "FAULT_CLEAR at the edge that enters Fault",
+    "Fault entered with FAULT_CAUSE not cleared",
+    "STATUS read with good periods counted while Locked",
+    "PERIOD_COUNT read after a STAT_CLEAR",
+    "push lost while IRQ_STATUS.LOG is clear",
+    "missed walk while IRQ_STATUS.SKIP is clear",
+    "EMIT_WINDOW changed while a window is open",
+    "walk step ready at a completion's last strobe",
+)
 
 # Frame-log END codes
 END_FILLED = 0
@@ -355,7 +389,7 @@ class Governor:
         return credit
 
     def edge(self, period, settings, charges):
-        """Tick on the period before the edge, then clip, refill and charge on the settings after it."""
+        """Tick on the period before the edge, then clip, refill and charge on those after it."""
         tick = self.counter >= period - 1
         self.counter = 0 if tick else self.counter + 1
         if settings != self.settings:
@@ -393,6 +427,8 @@ class Result:
     strobes: list = field(default_factory=list)
     log: list = field(default_factory=list)
     transitions: list = field(default_factory=list)
+    steps: list = field(default_factory=list)
+    corners: Counter = field(default_factory=Counter)
     stats: dict = field(default_factory=dict)
     stopped: str = ""
     last_edge: int = -1
@@ -403,9 +439,10 @@ class Result:
 class Model:
     """kl_sched at every edge at which something can happen, with closed forms in between."""
 
-    def __init__(self, scene, dense=False):
+    def __init__(self, scene, dense=False, trace=False):
         self.scene = scene
         self.dense = dense
+        self.trace = trace
         self.banks = [[None] * ENTRIES, [None] * ENTRIES]
         self.bank_history = []
         self.result = Result()
@@ -463,6 +500,7 @@ class Model:
         self.last_fired_regions = ()
         self.governor = Governor()
         self.strobe_shown = False
+        self.stat_cleared = False
 
     # Inputs
 
@@ -500,6 +538,8 @@ class Model:
         if addr == REG_CTRL:
             return int(self.state != OFF), 0
         if addr == REG_STATUS:
+            if self.state == LOCKED and self.good > max(self.track[TRACK] >> 16 & 0xFF, 1):
+                self.result.corners["STATUS read with good periods counted while Locked"] += 1
             return (self.state | self.active << 2 | int(self.swap_pending) << 3
                     | int(self.state == LOCKED) << 4 | int(self.completion is not None) << 5
                     | len(self.log) << 8 | self.good << 16 | self.next_id << 24), 0
@@ -514,6 +554,8 @@ class Model:
         if addr == REG_HALF:
             return self.half, 0
         if addr == REG_PERIOD_COUNT:
+            if self.stat_cleared:
+                self.result.corners["PERIOD_COUNT read after a STAT_CLEAR"] += 1
             return self.period_count, 0
         if addr < REG_SHADOW_BASE:
             return self.track[(addr - REG_TRACK_BASE) >> 2], 0
@@ -615,6 +657,9 @@ class Model:
                 break
             counters[kind] = min(count + 1, CNT_MAX)
             done += 1
+            if self.trace:
+                self.result.steps.append((ready, COUNTER_NAMES[kind], walk.segment, walk.phase,
+                                          walk.slot_edge))
             if not walk.advance(ready):
                 self.walk = None
                 break
@@ -706,6 +751,8 @@ class Model:
                 self.rise_edge = edge
             if stall:
                 self.accepted = edge
+            if rise and ok_low:
+                res.corners["mirror OK low at an accepted rising edge"] += 1
             if measured:
                 self.good = 0 if bad else min(self.good + 1, GOOD_MAX)
             if stall or ok_low:
@@ -735,6 +782,10 @@ class Model:
             if found:
                 new_state = FAULT
         if ctrl is not None:
+            if found and not ctrl & CTRL_ENABLE:
+                res.corners["fault found at the edge that clears ENABLE"] += 1
+            if found and ctrl & CTRL_FAULT_CLEAR:
+                res.corners["FAULT_CLEAR at the edge that enters Fault"] += 1
             if not ctrl & CTRL_ENABLE:
                 new_state = OFF
             elif state == OFF or (state == FAULT and ctrl & CTRL_FAULT_CLEAR):
@@ -746,7 +797,7 @@ class Model:
                 self.period_before = None
                 self.good = 0
         if new_state != state:
-            self.result.transitions.append((edge, STATE_NAMES[state], STATE_NAMES[new_state], found))
+            res.transitions.append((edge, STATE_NAMES[state], STATE_NAMES[new_state], found))
 
         # Settings in effect after the edge
         after = tuple(self.shadow) if state != LOCKED or rise else before
@@ -760,6 +811,10 @@ class Model:
             swap = True
             self.swap_pending = False
         if ctrl is not None and ctrl & CTRL_SWAP:
+            res.corners["SWAP written while " + ("Locked at an accepted rising edge" if rise
+                        else "Locked" if state == LOCKED else "not Locked")] += 1
+            if pending:
+                res.corners["SWAP written while one is pending"] += 1
             if state != LOCKED:
                 swap = True
             elif not pending:
@@ -785,6 +840,11 @@ class Model:
             if rise:
                 missed = new_state == LOCKED
                 self.walk = None
+                if walk.ready == edge and not walk.waiting or walk.slot_edge == edge:
+                    res.corners["step or slot at an accepted rising edge"] += 1
+                if self.trace:
+                    res.steps.append((edge, "MISSED" if missed else "STOPPED", walk.segment,
+                                      walk.phase, walk.slot_edge))
             else:
                 resolved = False
                 if walk.waiting:
@@ -797,6 +857,7 @@ class Model:
                         clear_segment = True
                     elif self.completion is not None:
                         skip = SPACING
+                        res.corners["walk slot while a completion runs"] += 1
                     elif walk.slot_edge < edge:
                         skip = LATE
                     elif (self.last_strobe is not None
@@ -810,8 +871,17 @@ class Model:
                 if slot is not None:
                     slot_phase = walk.phase
                     slot_regions = walk.regions(landing_window(after))
+                if self.trace and (resolved or walk.waiting and walk.ready == edge):
+                    outcome = ("SEGMENT" if clear_segment else COUNTER_NAMES[skip] if skip
+                               is not None else "STROBE" if slot is not None else "WAIT")
+                    res.steps.append((edge, outcome, walk.segment, walk.phase, walk.slot_edge))
                 if new_state != LOCKED:
                     self.walk = None
+                    if resolved or slot is not None:
+                        res.corners["step or slot at the edge that leaves Locked"] += 1
+                    if self.trace:
+                        res.steps.append((edge, "STOPPED", walk.segment, walk.phase,
+                                          walk.slot_edge))
                 elif resolved and not walk.advance(edge):
                     self.walk = None
         if rise and new_state == LOCKED:
@@ -840,16 +910,31 @@ class Model:
         gov.edge(period, governor_settings(after), charges)
         if fire:
             self.last_fired_regions = slot_regions
+            if gov.counter == 0:
+                res.corners["refill tick at a fired slot"] += 1
+            if len(slot_regions) == 2:
+                res.corners["slot charged to two regions"] += 1
+        if slot is not None and unexpected:
+            res.corners["unexpected emission at a slot"] += 1
+        if slot is not None and state == LOCKED and ctrl is not None and not ctrl & CTRL_ENABLE:
+            res.corners["ENABLE cleared at a slot"] += 1
+        if rise and state == LOCKED and governor_settings(after) != governor_settings(before):
+            res.corners["governor settings change at a rising edge while Locked"] += 1
 
         # Emission windows
         events = []
         window = self.window
         if window is not None and (window[1] == edge or fire):
+            if emission and not unexpected:
+                res.corners["emission at the edge that closes its window" if window[1] == edge
+                            else "emission at a new fired strobe"] += 1
             if not window[2]:
                 events.append(MISSING)
             self.window = None
         if fire:
             self.window = [edge, edge + emit_window(after), False]
+        elif self.window is not None and emit_window(after) != emit_window(before):
+            res.corners["EMIT_WINDOW changed while a window is open"] += 1
 
         # Strobe and frame group
         strobe = slot is not None or fill
@@ -879,6 +964,8 @@ class Model:
             res.strobes.append((edge, shot_id, int(fire), kind,
                                 slot_phase if slot is not None else None,
                                 slot_regions if slot is not None else ()))
+            if fill and group.strobes == group.size and skip is not None:
+                res.corners["walk step ready at a completion's last strobe"] += 1
             if group.strobes == group.size:
                 push = {"group": group.number, "period": group.period, "phase": group.phase,
                         "fired": group.fired, "denied": group.denied, "filled": group.filled,
@@ -913,8 +1000,16 @@ class Model:
             raised |= IRQ_SKIP
         if missed:
             events.append(MISSED)
+            if not self.irq_status & IRQ_SKIP:
+                res.corners["missed walk while IRQ_STATUS.SKIP is clear"] += 1
         if MISSING in events:
             raised |= IRQ_MISSING
+        if push is not None and ctrl is not None and ctrl & CTRL_LOG_POP:
+            res.corners["frame-log push and LOG_POP, log " + ("full" if len(self.log) == LOG_DEPTH
+                        else "empty" if not self.log else "partly filled")] += 1
+        if (push is not None and access is not None and not access[1]
+                and REG_LOG_GROUP <= access[2] & 0xFFC <= REG_LOG_COUNTS):
+            res.corners["frame-log push and a read of the head"] += 1
         if ctrl is not None and ctrl & CTRL_LOG_POP and self.log:
             self.log.popleft()
         if push is not None:
@@ -924,7 +1019,12 @@ class Model:
             else:
                 events.append(LOG_OVERFLOW)
                 raised |= IRQ_LOG_OVERFLOW
+                if not self.irq_status & IRQ_LOG:
+                    res.corners["push lost while IRQ_STATUS.LOG is clear"] += 1
         if ctrl is not None and ctrl & CTRL_STAT_CLEAR:
+            if events:
+                res.corners["STAT_CLEAR and a counter increment"] += 1
+            self.stat_cleared = self.period_count != 0
             self.counters = [0] * len(COUNTER_NAMES)
         else:
             counters = self.counters
@@ -937,6 +1037,8 @@ class Model:
         if ctrl is not None and ctrl & CTRL_FAULT_CLEAR:
             self.causes = 0
         if new_state == FAULT and state != FAULT:
+            if self.causes:
+                res.corners["Fault entered with FAULT_CAUSE not cleared"] += 1
             self.causes |= found
 
         # Register writes
@@ -953,6 +1055,8 @@ class Model:
             elif REG_SHADOW_BASE <= addr < REG_COUNTER_BASE:
                 index = (addr - REG_SHADOW_BASE) >> 2
                 self.shadow[index] = data & SHADOW_MASKS[index]
+        if cleared & raised:
+            res.corners["W1C and a new interrupt event of the same bit"] += 1
         self.irq_status = (self.irq_status & ~cleared) | raised
         self.state = new_state
 
@@ -973,9 +1077,9 @@ class Model:
         return bad
 
 
-def run(scene, dense=False):
+def run(scene, dense=False, trace=False):
     """Expected output changes, register responses, strobes and frame-log entries of a scene."""
-    return Model(scene, dense).run()
+    return Model(scene, dense, trace).run()
 
 
 # Checking
@@ -1060,9 +1164,11 @@ def main(argv=None):
     parser.add_argument("scene")
     parser.add_argument("--dense", action="store_true", help="visit every edge")
     parser.add_argument("--strobes", action="store_true", help="list every strobe")
+    parser.add_argument("--steps", action="store_true",
+                        help="list every step of the walks and the lock state changes")
     args = parser.parse_args(argv)
     scene = parse(args.scene)
-    result = run(scene, args.dense)
+    result = run(scene, args.dense, args.steps)
     print(summary(result))
     if result.stopped:
         print(f"stopped: {result.stopped}")
@@ -1070,6 +1176,11 @@ def main(argv=None):
         for edge, shot_id, fire, kind, phase, regions in result.strobes:
             where = "" if phase is None else f" phase {phase:06x} regions {list(regions)}"
             print(f"strobe {edge} id {shot_id} fire {fire} {kind}{where}")
+    if args.steps:
+        for edge, outcome, segment, phase, slot_edge in result.steps:
+            print(f"step {edge} {outcome} segment {segment} phase {phase:06x} slot {slot_edge}")
+        for edge, old, new, causes in result.transitions:
+            print(f"state {edge} {old} -> {new} causes {causes:02x}")
     for entry in result.log:
         print("group " + " ".join(f"{k} {v}" for k, v in entry.items()))
     return 0
