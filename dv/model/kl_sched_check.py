@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import kl_sched_model as sm  # noqa: E402
 
 MAX_CASES = 200
+CORNER_HEADER = "corner cases met, with their counts:"
 
 
 def check_file(path):
@@ -50,6 +51,8 @@ def check_file(path):
         summary = f"{name}: FAIL {len(bad):,} mismatches; {figures}"
     else:
         summary = f"{name}: {figures}"
+    lines.append(CORNER_HEADER)
+    lines.extend(f"  {result.corners[name]:6d} {name}" for name in sm.CORNERS)
     lines.append(summary)
     return lines, summary, bool(bad)
 
@@ -65,7 +68,8 @@ def main(argv=None):
     if lines:
         with open(report, "w") as handle:
             handle.write("\n".join(lines) + "\n")
-    for line in lines[:-1][:40]:
+    shown = lines[:lines.index(CORNER_HEADER)] if CORNER_HEADER in lines else lines[:-1]
+    for line in shown[:40]:
         print(line)
     print(summary)
     return 1 if failed else 0
