@@ -7,7 +7,6 @@ interface kl_sc_plant_if;
 endinterface
 
 package kl_sc_plant_pkg;
-  timeunit 1ns; timeprecision 1ps;
   import kl_tb_pkg::*;
   import kl_sc_pkg::*;
 

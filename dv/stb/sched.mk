@@ -8,7 +8,7 @@ SC_TESTS := lock drift period_jump stall mirror_ok energy cap_lower region_edges
 SC_KNOWN_FAIL :=
 SC_F := dv/stb/stb.f
 SC_DUT := kl_sched kl_sc_tracker kl_sc_planner kl_sc_walk kl_sc_group kl_sc_table kl_sc_edge_mult \
-          kl_sc_governor kl_sc_emit kl_sc_regs kl_sync
+          kl_sc_governor kl_sc_emit kl_sc_regs kl_sync kl_ram_1rw fakeram7_128x64
 SC_RUNS := $(foreach t,$(SC_TESTS),$(foreach s,$(SEEDS),$(t).$(s)))
 
 .PHONY: sched sched-summary sched-plant sched-targets sched-target-throughput sched-target-phase \
