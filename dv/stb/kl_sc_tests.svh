@@ -690,7 +690,16 @@ task automatic test_energy();
   setup.refill_period = 4000 + rng.below(16000);
   setup.global_cap = (6 + rng.below(6)) * setup.pulse_energy;
   setup.global_refill = 2 * setup.pulse_energy;
-  bring_up(setup, grid_table(plant_period, 850.0, 6 + rng.below(6), 4, 0), setup.lock_periods + 3);
+  // Four regions drawn from all 64
+  begin
+    kl_sc_table table_in = grid_table(plant_period, 850.0, 6 + rng.below(6), 4, 0);
+    int regions[$];
+    for (int region = 0; region < REGIONS; region++) regions.push_back(region);
+    regions.shuffle();
+    foreach (table_in.segments[index]) table_in.segments[index].region = regions[index % 3];
+    table_in.segments[0].region = regions[3];
+    bring_up(setup, table_in, setup.lock_periods + 3);
+  end
   run_periods(6, 0.06);
 
   // Faster refills take effect at a rising edge
@@ -1186,6 +1195,9 @@ task automatic test_reset_mid();
     logic [11:0] address = write ? SC_CTRL : readable_address();
     run_periods(0.3 + rng.range(0.0, 1.5), 0.05);
     reset_block(1 + rng.below(6), round % 3, write, address, write ? ctrl_word(0) : 32'h0);
+
+    // An unexpected pulse before any fired strobe since the reset charges the field only
+    if (round == 2) laser.extra_seen_at(longint'(edge_count) + 8);
     run_for(10 + rng.below(200), 0.1);
     apply_setup(setup);
     write_reg(SC_IRQ_ENABLE, 32'h1ff);
