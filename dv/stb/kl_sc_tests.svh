@@ -580,23 +580,24 @@ task automatic test_stall();
   start_mirror(pick_rate(12.0e3, 20.0e3), 0.0, 0, 0.0, 0.0);
   setup = default_setup(plant_period);
   setup.edge_timeout = int'(plant_period * rng.range(0.55, 0.95));
-  setup.global_cap = 6 * setup.pulse_energy;
-  setup.global_refill = 1 * setup.pulse_energy;
-  setup.region_refill = 2 * setup.pulse_energy;
   bring_up(setup, grid_table(plant_period, 900.0, 8, 8, 0), setup.lock_periods + 3);
+
+  // Stalls one edge after a slot, at it and one edge before it. The last round runs on a field
+  // credit of a few pulses, so that the stopped mirror's figure is set by the credit.
   for (int round = 0; round < 3; round++) begin
     run_periods(1 + rng.below(2), 0.02);
-    stall_round(setup, 1, round - 1);
+    stall_round(setup, 1, 1 - round);
     run_periods(2, 0.02);
     fault_clear();
     expect_lock(setup.lock_periods + 3);
     if (round == 1) begin
-      // Shorter time out, slower refill of the field
       disable_block();
       setup.edge_timeout = int'(plant_period * rng.range(0.55, 0.7));
-      write_reg(SC_EDGE_TIMEOUT, 32'(setup.edge_timeout));
-      write_reg(SC_GLOBAL_CAP, 32'(3 * setup.pulse_energy));
       setup.global_cap = 3 * setup.pulse_energy;
+      setup.global_refill = setup.pulse_energy;
+      write_reg(SC_EDGE_TIMEOUT, 32'(setup.edge_timeout));
+      write_reg(SC_GLOBAL_CAP, 32'(setup.global_cap));
+      write_reg(SC_GLOBAL_REFILL, 32'(setup.global_refill));
       enable_block();
       expect_lock(setup.lock_periods + 3);
     end
