@@ -1420,14 +1420,17 @@ ready edge, *E* the slot's edge and *L* the edge of the last strobe of any kind 
      - outcome
    * - a segment with FIRE clear
      - resolves at *K*. It starts a group completion if a group is partly filled (see Frame groups)
-   * - a slot while a group is being completed
-     - spacing skip at *K*
    * - a slot with *E* < *K*
      - late, at *K*
    * - a slot with *E* - *L* < SLOT_MIN
      - spacing skip, at *K*
    * - any other slot
-     - waits, and gives a strobe at *E*, which resolves it at *E*
+     - waits until *E*, where it is checked again (next row)
+   * - a waiting slot at *E*, while a group completion runs or with *E* - *L* < SLOT_MIN (*L* the last
+       strobe before *E*)
+     - spacing skip, at *E*
+   * - a waiting slot at *E* otherwise
+     - strobe at *E*
    * - a slot still waiting at a rising edge accepted at or before *E*
      - the walk is cut short (one missed walk), no strobe
 
@@ -1465,8 +1468,10 @@ A run of firing slots can stop in the middle of a group. When a segment with FIR
 the state leaves Locked (a fault, or ``ENABLE`` cleared), at an edge *t* after which a group is partly
 filled and no completion is running, a group completion starts. It gives strobes with fire low at the first
 edges *e* > *t* with *e* - *L* >= SLOT_MIN (SLOT_MIN as above, in effect before *e*), one after another,
-until the group ends. A completion runs on in every state, so a fault or a disable does not stop it,
-and walk slots that come while it runs are spacing skips. Every group's first strobe is a walk slot.
+until the group ends. A completion runs on in every state, so a fault or a disable does not stop it.
+It runs from edge *t* + 1 up to and including the edge of its last strobe, and a walk slot whose edge
+comes in that time is a spacing skip at its edge. The walk itself goes on at its own pace, so the slots
+after the completion are not lost. Every group's first strobe is a walk slot.
 
 The frame log is a FIFO of 16 entries. Each entry holds:
 
