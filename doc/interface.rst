@@ -1434,7 +1434,7 @@ ready edge, *E* the slot's edge and *L* the edge of the last strobe of any kind 
    * - a slot still waiting at a rising edge accepted at or before *E*
      - the walk is cut short (one missed walk), no strobe
 
-SLOT_MIN is max(``SLOT_MIN``, 834) as in effect before *K*. While Locked the settings in effect only
+SLOT_MIN is max(``SLOT_MIN``, 834) as in effect before the edge of the check (*K* or *E*). While Locked the settings in effect only
 change at rising edges, so a walk uses one set of them from *R* on. The walk ends when the last step of the last
 segment has resolved. Late and spacing skips count in ``LATE_COUNT`` and ``SPACING_COUNT``, and
 each kind of skip sets ``IRQ_STATUS.SKIP``.
