@@ -22,10 +22,10 @@ lint_off -rule VARHIDDEN -file "*rtl/xcorr/*" -match "*'CODE_ENTRIES'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/xcorr/kl_xc_pkg.sv" -match "*XC_LATENCY*"
 lint_off -rule UNUSEDPARAM -file "*rtl/xcorr/kl_xc_pkg.sv" -match "*MON_LATCH_EDGES*"
 
-// The scheduler's active copy reaches every unit whole, before and after the edge, and each unit
-// reads its own fields
+// The scheduler's active copy and its shadow reach every unit whole, and each unit reads its own
+// fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/kl_sc_cfg_if.sv" -match "*'active'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/kl_sc_cfg_if.sv" -match "*'active_d'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/kl_sc_cfg_if.sv" -match "*'shadow'*"
 
 // CTRL reaches the scheduler's units whole: STAT_CLEAR acts in the register file itself, and the
 // tracker reads ENABLE as it stands after the edge

@@ -17,17 +17,17 @@ interface kl_sc_cfg_if;
   sched_cfg_t active;
   logic       load;
 
-  // The active copy as it will stand after the coming edge
-  sched_cfg_t active_d;
+  // The shadow as it stands before the coming edge, the active copy after an edge with load
+  sched_cfg_t shadow;
 
   modport regs(
       output enable_q, output enable_d, output fault_clear, output swap, output stat_clear,
-      output log_pop, output track, output active, output active_d, input load
+      output log_pop, output track, output active, output shadow, input load
   );
   modport tracker(
       input enable_q, input enable_d, input fault_clear, input track, output load
   );
   modport planner(input enable_q, input enable_d, input swap, input log_pop, input active);
-  modport governor(input active, input active_d);
+  modport governor(input active, input shadow, input load);
   modport emit(input active);
 endinterface

@@ -1,7 +1,9 @@
 // Energy governor: one signed credit per angular region and one for the whole field. Every edge
 // clips each credit to its cap, adds the refill at a tick and takes the charges of a fired slot and
-// of an unexpected emission, all with the settings in effect after the edge. The permit for the
-// coming edge is judged on the credits as they stand. At most four regions are charged at an edge,
+// of an unexpected emission, all with the settings in effect after the edge, and the permit for the
+// coming edge is judged on the credits as they stand. The settings after the edge are the active
+// copy or, at an edge with load, the shadow. The load is known late in the cycle, so we work out
+// both cases side by side and pick one at the end. At most four regions are charged at an edge,
 // so the charge adders sit on four shared ports rather than in every region.
 module kl_sc_governor
   import kl_sc_pkg::*;
@@ -14,21 +16,18 @@ module kl_sc_governor
 );
   // Two guard bits hold a refill over the largest credit and two charges under the smallest
   localparam int WIDE_W = CREDIT_W + 2;
+  localparam int COPIES = 2;
+  localparam int KEEP = 0;
+  localparam int LOAD = 1;
   localparam int PORTS = 4;
   localparam int PORT_SLOT = 0;
   localparam int PORT_SLOT_NEXT = 1;
   localparam int PORT_LAST = 2;
   localparam int PORT_LAST_NEXT = 3;
+  localparam logic TICK_RESET = REFILL_PERIOD_RESET <= 1;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [CREDIT_W-1:0] credit_t;
-
-  // Clipped and refilled credit before any charge
-  typedef enum logic [1:0] {
-    BASE_KEEP = 2'd0,
-    BASE_CAP  = 2'd1,
-    BASE_SUM  = 2'd2
-  } base_e;
 
   function automatic wide_t widen(input credit_t credit);
     return wide_t'(credit);
@@ -38,70 +37,65 @@ module kl_sc_governor
     return (value < widen(CREDIT_MIN)) ? CREDIT_MIN : credit_t'(value);
   endfunction
 
-  // Clip to the cap, then refill at a tick: min(min(C, CAP) + R, CAP) is min(C + R, CAP)
-  function automatic base_e choose_base(input wide_t current, input wide_t cap, input wide_t refill,
-                                        input logic tick);
-    wide_t over_sum;
-    base_e choice;
-    over_sum = current + refill + ~cap;  // C + R - CAP - 1, so C + R > CAP when not negative
-    if (tick) begin
-      choice = over_sum[WIDE_W-1] ? BASE_SUM : BASE_CAP;
-    end else begin
-      choice = (current > cap) ? BASE_CAP : BASE_KEEP;
-    end
-    return choice;
+  // Clip, then refill at a tick: min(min(C, CAP) + R, CAP) is min(C + R, CAP) for R >= 0
+  function automatic logic over_cap(input wide_t current, input wide_t refill, input wide_t cap);
+    wide_t excess;
+    excess = current + refill + ~cap;  // C + R - CAP - 1
+    return !excess[WIDE_W-1];
   endfunction
 
-  // The three bases less one charge amount, added side by side and picked late
-  function automatic credit_t charge(input wide_t current, input wide_t cap, input wide_t refill,
-                                     input base_e choice, input wide_t amount);
-    wide_t keep_less;
-    wide_t cap_less;
-    wide_t sum_less;
-    wide_t value;
-    keep_less = current - amount;
-    cap_less  = cap - amount;
-    sum_less  = current + refill - amount;
-    unique case (choice)
-      BASE_CAP: value = cap_less;
-      BASE_SUM: value = sum_less;
-      default:  value = keep_less;
-    endcase
-    return saturate(value);
-  endfunction
-
-  // Settings in effect after the coming edge
-  wide_t pulse;
-  wide_t pulse_twice;
-  wide_t region_cap;
-  wide_t region_refill;
-  wide_t global_cap;
-  wide_t global_refill;
-
-  assign pulse = wide_t'(cfg.active_d.pulse_energy);
-  assign pulse_twice = pulse <<< 1;
-  assign region_cap = wide_t'(cfg.active_d.region_cap);
-  assign region_refill = wide_t'(cfg.active_d.region_refill);
-  assign global_cap = wide_t'(cfg.active_d.global_cap);
-  assign global_refill = wide_t'(cfg.active_d.global_refill);
+  // Settings after the edge, for either copy
+  sched_cfg_t                       copy_cfg         [COPIES];
+  wide_t                            pulse            [COPIES];
+  wide_t                            pulse_twice      [COPIES];
+  wide_t                            region_cap       [COPIES];
+  wide_t                            global_cap       [COPIES];
+  wide_t                            region_refill    [COPIES];
+  wide_t                            global_refill    [COPIES];
+  wide_t                            region_less      [COPIES];
+  wide_t                            region_less_twice[COPIES];
+  wide_t                            global_less      [COPIES];
+  wide_t                            global_less_twice[COPIES];
+  logic                             caps_hold        [COPIES];
 
   // Refill ticks
-  // The last count before a tick is kept as a register, from the period that will be in effect.
-  logic [REFILL_PERIOD_W-1:0] tick_count_q;
-  logic [REFILL_PERIOD_W-1:0] tick_last_q;
-  logic [REFILL_PERIOD_W-1:0] tick_last_d;
-  logic                       tick;
+  // The tick of the coming edge is kept as a register, so the refill is a plain operand.
+  logic       [REFILL_PERIOD_W-1:0] tick_count_q;
+  logic       [REFILL_PERIOD_W-1:0] tick_count_d;
+  logic                             tick_q;
+  logic       [REFILL_PERIOD_W-1:0] tick_last        [COPIES];
+  logic                             tick_next        [COPIES];
 
-  assign tick = tick_count_q >= tick_last_q;
-  assign tick_last_d = (cfg.active_d.refill_period == '0) ? '0 : cfg.active_d.refill_period - 1'b1;
+  assign copy_cfg[KEEP] = cfg.active;
+  assign copy_cfg[LOAD] = cfg.shadow;
+  assign tick_count_d   = tick_q ? '0 : tick_count_q + 1'b1;
+
+  always_comb begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      pulse[copy] = wide_t'(copy_cfg[copy].pulse_energy);
+      pulse_twice[copy] = pulse[copy] <<< 1;
+      region_cap[copy] = wide_t'(copy_cfg[copy].region_cap);
+      global_cap[copy] = wide_t'(copy_cfg[copy].global_cap);
+      region_refill[copy] = tick_q ? wide_t'(copy_cfg[copy].region_refill) : '0;
+      global_refill[copy] = tick_q ? wide_t'(copy_cfg[copy].global_refill) : '0;
+      region_less[copy] = region_cap[copy] - pulse[copy];
+      region_less_twice[copy] = region_cap[copy] - pulse_twice[copy];
+      global_less[copy] = global_cap[copy] - pulse[copy];
+      global_less_twice[copy] = global_cap[copy] - pulse_twice[copy];
+      caps_hold[copy] = (region_cap[copy] >= pulse[copy]) && (global_cap[copy] >= pulse[copy]);
+      tick_last[copy] = (copy_cfg[copy].refill_period == '0) ? '0
+          : copy_cfg[copy].refill_period - 1'b1;
+      tick_next[copy] = tick_count_d >= tick_last[copy];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tick_count_q <= '0;
-      tick_last_q  <= REFILL_PERIOD_RESET - 1'b1;
+      tick_q       <= TICK_RESET;
     end else begin
-      tick_count_q <= tick ? '0 : tick_count_q + 1'b1;
-      tick_last_q  <= tick_last_d;
+      tick_count_q <= tick_count_d;
+      tick_q       <= cfg.load ? tick_next[LOAD] : tick_next[KEEP];
     end
   end
 
@@ -130,38 +124,46 @@ module kl_sc_governor
   credit_t global_q;
 
   // Permit, on the credits before the edge against cap and pulse after it
-  logic caps_hold;
-  logic region_holds;
-  logic region_next_holds;
-  logic global_holds;
+  wide_t slot_credit;
+  wide_t slot_next_credit;
+  logic permit_copy[COPIES];
 
-  assign caps_hold = (region_cap >= pulse) && (global_cap >= pulse);
-  assign region_holds = widen(credit_q[slot.region]) >= pulse;
-  assign region_next_holds = !slot.two_regions || (widen(credit_q[slot.region_next]) >= pulse);
-  assign global_holds = widen(global_q) >= pulse;
-  assign slot.permit = caps_hold && region_holds && region_next_holds && global_holds;
-
-  // Base of every region
-  base_e   base_choice[REGIONS];
-  credit_t base_value [REGIONS];
+  assign slot_credit = widen(credit_q[slot.region]);
+  assign slot_next_credit = widen(credit_q[slot.region_next]);
 
   always_comb begin
-    for (int region = 0; region < REGIONS; region++) begin
-      base_choice[region] = choose_base(widen(credit_q[region]), region_cap, region_refill, tick);
-      unique case (base_choice[region])
-        BASE_CAP: base_value[region] = credit_t'(region_cap);
-        BASE_SUM: base_value[region] = credit_t'(widen(credit_q[region]) + region_refill);
-        default:  base_value[region] = credit_q[region];
-      endcase
+    for (int copy = 0; copy < COPIES; copy++) begin
+      permit_copy[copy] = caps_hold[copy] && (slot_credit >= pulse[copy])
+          && (!slot.two_regions || (slot_next_credit >= pulse[copy]))
+          && (widen(global_q) >= pulse[copy]);
     end
   end
 
-  // Charge ports: the slot's regions and the regions of the last fired strobe
-  logic    [REGION_W-1:0] port_region[PORTS];
-  wide_t                  port_credit[PORTS];
-  base_e                  port_choice[PORTS];
-  credit_t                port_once  [PORTS];
-  credit_t                port_twice [PORTS];
+  assign slot.permit = cfg.load ? permit_copy[LOAD] : permit_copy[KEEP];
+
+  // Clipped and refilled credit of every region, before any charge
+  logic    region_over[COPIES][REGIONS];
+  credit_t region_base[COPIES][REGIONS];
+
+  always_comb begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      for (int region = 0; region < REGIONS; region++) begin
+        region_over[copy][region] =
+            over_cap(widen(credit_q[region]), region_refill[copy], region_cap[copy]);
+        region_base[copy][region] = region_over[copy][region] ? credit_t'(region_cap[copy])
+            : credit_t'(widen(credit_q[region]) + region_refill[copy]);
+      end
+    end
+  end
+
+  // Charge ports
+  // A slot fires only at an edge without load, so its ports use the active copy alone. The ports
+  // of an unexpected emission take one charge, under either copy.
+  logic    [REGION_W-1:0] port_region[ PORTS];
+  wide_t                  port_credit[ PORTS];
+  credit_t                slot_once  [ PORTS];
+  credit_t                slot_twice [ PORTS];
+  credit_t                last_once  [COPIES] [PORTS];
 
   assign port_region[PORT_SLOT] = slot.region;
   assign port_region[PORT_SLOT_NEXT] = slot.region_next;
@@ -170,66 +172,92 @@ module kl_sc_governor
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
+      logic over;
       port_credit[port] = widen(credit_q[port_region[port]]);
-      port_choice[port] = base_choice[port_region[port]];
-      port_once[port] =
-          charge(port_credit[port], region_cap, region_refill, port_choice[port], pulse);
-      port_twice[port] =
-          charge(port_credit[port], region_cap, region_refill, port_choice[port], pulse_twice);
+      over = region_over[KEEP][port_region[port]];
+      slot_once[port] = saturate(
+          over ? region_less[KEEP] : port_credit[port] + region_refill[KEEP] - pulse[KEEP]);
+      slot_twice[port] = saturate(over ? region_less_twice[KEEP] :
+                                  port_credit[port] + region_refill[KEEP] - pulse_twice[KEEP]);
+      for (int copy = 0; copy < COPIES; copy++) begin
+        over = region_over[copy][port_region[port]];
+        last_once[copy][port] = saturate(
+            over ? region_less[copy] : port_credit[port] + region_refill[copy] - pulse[copy]);
+      end
     end
   end
 
   // Region update
   // A slot charges one port per region, since its two regions differ, and so does an unexpected
-  // emission, so a region takes at most two charges.
+  // emission, so a region takes at most two charges. A fired slot comes latest and never with a
+  // load, so it picks last.
   logic    unexpected_charge;
-  credit_t credit_d [REGIONS];
+  credit_t credit_d[REGIONS];
 
   assign unexpected_charge = slot.unexpected && last_valid_q;
 
   always_comb begin
     for (int region = 0; region < REGIONS; region++) begin
-      logic on_slot;
-      logic on_slot_next;
-      logic on_last;
-      logic on_last_next;
-      logic slot_hit;
-      logic last_hit;
+      logic    on_slot;
+      logic    on_slot_next;
+      logic    on_last;
+      logic    on_last_next;
+      logic    last_hit;
+      credit_t with_slot;
+      credit_t kept;
+      credit_t loaded;
       on_slot = port_region[PORT_SLOT] == REGION_W'(region);
       on_slot_next = slot.two_regions && (port_region[PORT_SLOT_NEXT] == REGION_W'(region));
       on_last = port_region[PORT_LAST] == REGION_W'(region);
       on_last_next = last_two_q && (port_region[PORT_LAST_NEXT] == REGION_W'(region));
-      slot_hit = slot.fired && (on_slot || on_slot_next);
       last_hit = unexpected_charge && (on_last || on_last_next);
-      if (slot_hit && last_hit) begin
-        credit_d[region] = on_slot ? port_twice[PORT_SLOT] : port_twice[PORT_SLOT_NEXT];
-      end else if (slot_hit) begin
-        credit_d[region] = on_slot ? port_once[PORT_SLOT] : port_once[PORT_SLOT_NEXT];
-      end else if (last_hit) begin
-        credit_d[region] = on_last ? port_once[PORT_LAST] : port_once[PORT_LAST_NEXT];
+      if (last_hit) begin
+        with_slot = on_slot ? slot_twice[PORT_SLOT] : slot_twice[PORT_SLOT_NEXT];
+        kept = on_last ? last_once[KEEP][PORT_LAST] : last_once[KEEP][PORT_LAST_NEXT];
+        loaded = on_last ? last_once[LOAD][PORT_LAST] : last_once[LOAD][PORT_LAST_NEXT];
       end else begin
-        credit_d[region] = base_value[region];
+        with_slot = on_slot ? slot_once[PORT_SLOT] : slot_once[PORT_SLOT_NEXT];
+        kept = region_base[KEEP][region];
+        loaded = region_base[LOAD][region];
+      end
+      if (slot.fired && (on_slot || on_slot_next)) begin
+        credit_d[region] = with_slot;
+      end else begin
+        credit_d[region] = cfg.load ? loaded : kept;
       end
     end
   end
 
   // Global update
-  base_e   global_choice;
+  wide_t   global_wide;
+  logic    global_over  [COPIES];
+  credit_t global_base  [COPIES];
+  credit_t global_once  [COPIES];
+  credit_t global_twice;
+  credit_t global_kept;
+  credit_t global_with_slot;
+  credit_t global_loaded;
   credit_t global_d;
 
-  assign global_choice = choose_base(widen(global_q), global_cap, global_refill, tick);
+  assign global_wide = widen(global_q);
 
   always_comb begin
-    if (slot.fired && slot.unexpected) begin
-      global_d = charge(widen(global_q), global_cap, global_refill, global_choice, pulse_twice);
-    end else if (slot.fired || slot.unexpected) begin
-      global_d = charge(widen(global_q), global_cap, global_refill, global_choice, pulse);
+    for (int copy = 0; copy < COPIES; copy++) begin
+      global_over[copy] = over_cap(global_wide, global_refill[copy], global_cap[copy]);
+      global_base[copy] = global_over[copy] ? credit_t'(global_cap[copy])
+          : credit_t'(global_wide + global_refill[copy]);
+      global_once[copy] = saturate(
+          global_over[copy] ? global_less[copy] : global_wide + global_refill[copy] - pulse[copy]);
+    end
+    global_twice = saturate(global_over[KEEP] ? global_less_twice[KEEP]
+        : global_wide + global_refill[KEEP] - pulse_twice[KEEP]);
+    global_kept = slot.unexpected ? global_once[KEEP] : global_base[KEEP];
+    global_loaded = slot.unexpected ? global_once[LOAD] : global_base[LOAD];
+    global_with_slot = slot.unexpected ? global_twice : global_once[KEEP];
+    if (slot.fired) begin
+      global_d = global_with_slot;
     end else begin
-      unique case (global_choice)
-        BASE_CAP: global_d = credit_t'(global_cap);
-        BASE_SUM: global_d = credit_t'(widen(global_q) + global_refill);
-        default:  global_d = global_q;
-      endcase
+      global_d = cfg.load ? global_loaded : global_kept;
     end
   end
 

@@ -223,7 +223,7 @@ module kl_sc_regs
   assign cfg.log_pop = ctrl_write && pwdata_i[CTRL_LOG_POP];
   assign cfg.track = track_q;
   assign cfg.active = active_q;
-  assign cfg.active_d = cfg.load ? shadow_q : active_q;
+  assign cfg.shadow = shadow_q;
 
   // Segment table
   // The RAM has no write mask: the low word waits here and goes in with the high word.
