@@ -38,6 +38,7 @@ bind kl_sched kl_sched_chk u_sched_chk (
     .slot_region      (u_slot_if.region),
     .slot_region_next (u_slot_if.region_next),
     .slot_two_regions (u_slot_if.two_regions),
+    .load             (u_cfg_if.load),
     .region_credit    (u_stat_if.region_credit),
     .global_credit    (u_stat_if.global_credit),
     .region_cap       (u_cfg_if.active.region_cap),

@@ -45,6 +45,7 @@ module kl_sched_chk
     input logic        [ REGION_W-1:0]               slot_region,
     input logic        [ REGION_W-1:0]               slot_region_next,
     input logic                                      slot_two_regions,
+    input logic                                      load,
     input logic signed [ CREDIT_W-1:0]               region_credit    [REGIONS],
     input logic signed [ CREDIT_W-1:0]               global_credit,
     input logic        [ ENERGY_W-1:0]               region_cap,
@@ -325,8 +326,13 @@ module kl_sched_chk
   a_fired_region_next :
   assert property (@(posedge clk) disable iff (!rst_n)
       fired_q && fired_two_q |-> region_next_left >= 0);
+
   a_fired_global :
   assert property (@(posedge clk) disable iff (!rst_n) fired_q |-> global_left >= 0);
+
+  // The governor charges a fired slot with the active copy alone
+  a_fired_without_load :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_fired |-> !load);
 
   // Shot IDs: 0 for the first strobe after reset, then one step per strobe
   logic            strobe_seen_q;
