@@ -1,10 +1,9 @@
-// Energy governor: one signed credit per angular region and one for the whole field. Every edge
-// clips each credit to its cap, adds the refill at a tick and takes the charges of a fired slot and
-// of an unexpected emission, all with the settings in effect after the edge, and the permit for the
-// coming edge is judged on the credits as they stand. The settings after the edge are the active
-// copy or, at an edge with load, the shadow. The load is known late in the cycle, so we work out
-// both cases side by side and pick one at the end. At most four regions are charged at an edge,
-// so the charge adders sit on four shared ports rather than in every region.
+// Energy governor: a signed credit per angular region and one for the whole field. At every edge
+// each credit is clipped to its cap, refilled at a tick and charged for a fired slot or an
+// unexpected emission, with the settings in effect after the edge, and the permit for the coming
+// edge is judged on the credits as they stand. Those settings are the active copy, or the shadow
+// at an edge with load, which the tracker gives late, so we work out both and pick one at the end.
+// At most four regions are charged at an edge, so the charge adders sit on four shared ports.
 module kl_sc_governor
   import kl_sc_pkg::*;
 (
