@@ -1387,7 +1387,8 @@ and APB reaches only the idle one, so no RAM port is ever shared. ``STATUS.ACTIV
 reset. Writing ``CTRL.SWAP`` requests a swap. When the state before the write's edge is not Locked, the
 banks swap at that edge. Otherwise the request is pending and the banks swap at the first rising edge
 accepted after the write's edge, or at the first edge after it at which the state before the edge is
-not Locked, whichever comes first. A second request while one is pending changes nothing.
+not Locked, whichever comes first. A second request while one is pending changes nothing, and so does a request at the edge at which a
+pending swap takes place: nothing is pending after it.
 
 APB reaches entry *i* of the idle bank at ``SEG_LO[i]`` (0x800 + 8 *i*) and ``SEG_HI[i]`` (0x804 + 8 *i*).
 Because the RAM has no write mask, a write to ``SEG_LO[i]`` only fills a holding register, and a write to
@@ -1404,8 +1405,12 @@ The walk
 The slot planner walks the active bank once per period. A walk starts at every rising edge accepted at
 an edge *R* after which the state is Locked (including the rising edge at which Locked is entered). It
 reads the bank as it stands and uses the ``OFFSET`` in effect after *R*. A walk in progress at *R* is cut
-short there, which counts one missed walk (``MISSED_COUNT``), and a new walk starts. A walk also stops,
-without a count, at the edge at which the state leaves Locked.
+short there, which counts one missed walk (``MISSED_COUNT``) when the state is still Locked after *R*, and
+a new walk starts. Whatever the old walk had due at *R* is dropped with no other count, and no slot
+strobes at an accepted rising edge, even one that enters Fault. A walk also stops, without a count, at
+the edge at which the state leaves Locked. A step due at that edge still resolves first, and a segment
+with FIRE clear resolving there starts its completion with END 2 or 3, as the state change asks. A
+missed walk does not set ``IRQ_STATUS.SKIP``.
 
 The walk is a sequence of steps: one for every slot of a segment whose FIRE bit is set, and one for
 every segment whose FIRE bit is clear. Step 0 is ready at *R* + 16, and each later step is ready 16
@@ -1495,8 +1500,8 @@ The frame log is a FIFO of 16 entries. Each entry holds:
 
 The head entry reads in ``LOG_GROUP``, ``LOG_PHASE`` and ``LOG_COUNTS``, and writing ``CTRL.LOG_POP``
 removes it. A push sets ``IRQ_STATUS.LOG``. A push into a full log, with no pop at the same edge, is
-lost, counts in ``LOG_OVERFLOW_COUNT`` and sets ``IRQ_STATUS.LOG_OVERFLOW``. A pop of an empty log does
-nothing.
+lost, counts in ``LOG_OVERFLOW_COUNT`` and sets ``IRQ_STATUS.LOG_OVERFLOW`` as well as ``LOG``. A pop of
+an empty log does nothing, and with a push at the same edge the entry is appended.
 
 Energy governor
 ~~~~~~~~~~~~~~~
@@ -1546,7 +1551,7 @@ Emission windows
 An emission is a change of the seen level of ``emit_toggle_i`` from one edge to the next. A fired strobe at
 edge *E* opens a window that holds the emissions at edges *E* + 1 to *E* + ``EMIT_WINDOW`` (0 acts as 1).
 A later fired strobe at *E'* closes it at *E'*, so an emission at *E'* still belongs to the earlier window.
-The first emission in a window is expected. A window that closes without one counts a missing emission
+The first emission in a window is expected. ``EMIT_WINDOW`` is taken when the window opens. A window that closes without one counts a missing emission
 (``MISSING_COUNT``, ``IRQ_STATUS.MISSING``) at its closing edge, and nothing is refunded. Every other
 emission is unexpected: it counts in ``UNEXPECTED_COUNT``, sets ``IRQ_STATUS.UNEXPECTED``, is charged as
 above, and enters Fault when the state is Locked. ``EMIT_COUNT`` counts every emission.
@@ -1597,7 +1602,9 @@ reset, with no wait states. An address not in the table, a write to a read-only 
 taken at the edge that ends its access phase, and a read returns the state before that edge (for the
 segment table, the RAM read at the setup edge). Counters are 16 bits and saturate at 65,535.
 ``CTRL.STAT_CLEAR`` clears them, and a clear and an increment at one edge leave 0.
-``IRQ_STATUS.SATURATION`` is set at the edge at which any counter steps to 65,535. ``irq_o`` is high
+``IRQ_STATUS.SATURATION`` is set at the edge at which any counter steps to 65,535, but not when a clear
+at the same edge leaves it at 0. ``PERIOD_COUNT`` is not one of these counters: it wraps and is never
+cleared. ``FAULT_CAUSE`` bits gather over faults until ``FAULT_CLEAR`` is written. ``irq_o`` is high
 after every edge after which IRQ_STATUS AND IRQ_ENABLE is not zero.
 
 The tracker settings (0x020 to 0x034) take effect at the edge after their write. The settings from 0x040
@@ -1820,7 +1827,7 @@ Where requests meet at kl_sched
      - the strobe is given with fire low and counts as denied, the walk stops, and a completion starts
        if the group is partly filled
    * - a slot's edge and a rising edge accepted at the same edge
-     - the walk is cut short and counts one missed walk, with no strobe
+     - no strobe. The walk is cut short and counts one missed walk if the state stays Locked
    * - a refill tick and a charge of one region at one edge
      - clip, then refill, then charge, with the permit judged on the credit before the edge
    * - a cap write and a slot at the rising edge at which the cap takes effect
