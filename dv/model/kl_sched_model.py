@@ -121,9 +121,14 @@ COUNTER_NAMES = ("STROBE", "FIRED", "DENIED", "LATE", "SPACING", "MISSED", "FILL
 CORNERS = (
     "step or slot at an accepted rising edge",
     "step or slot at the edge that leaves Locked",
+    "segment with FIRE clear at the edge that leaves Locked",
+    "walk cut at a rising edge that leaves Locked",
     "ENABLE cleared at a slot",
     "unexpected emission at a slot",
-    "walk slot while a completion runs",
+    "walk slot at its edge while a completion runs",
+    "walk slot at the edge of a completion's last strobe",
+    "walk slot at its edge within SLOT_MIN of a later strobe",
+    "walk slot strobing after a completion skipped one of its walk",
     "refill tick at a fired slot",
     "slot charged to two regions",
     "governor settings change at a rising edge while Locked",
@@ -131,6 +136,8 @@ CORNERS = (
     "SWAP written while Locked",
     "SWAP written while Locked at an accepted rising edge",
     "SWAP written while one is pending",
+    "SWAP written at the edge a pending swap lands",
+    "SEG_HI written at the edge its bank becomes active for a new walk",
     "emission at the edge that closes its window",
     "emission at a new fired strobe",
     "frame-log push and LOG_POP, log empty",
@@ -138,6 +145,7 @@ CORNERS = (
     "frame-log push and LOG_POP, log full",
     "frame-log push and a read of the head",
     "STAT_CLEAR and a counter increment",
+    "STAT_CLEAR at the edge a counter would saturate",
     "W1C and a new interrupt event of the same bit",
     "mirror OK low at an accepted rising edge",
     "fault found at the edge that clears ENABLE",
@@ -145,10 +153,10 @@ CORNERS = (
     "Fault entered with FAULT_CAUSE not cleared",
     "STATUS read with good periods counted while Locked",
     "PERIOD_COUNT read after a STAT_CLEAR",
+    "frame-log push lost to a full log",
     "push lost while IRQ_STATUS.LOG is clear",
     "missed walk while IRQ_STATUS.SKIP is clear",
     "EMIT_WINDOW changed while a window is open",
-    "walk step ready at a completion's last strobe",
 )
 
 # Frame-log END codes
@@ -315,6 +323,7 @@ class Walk:
         self.base = start + offset
         self.bank = bank
         self.waiting = False
+        self.overlapped = False
         self.load(0)
         self.ready = start + STEP_GAP
 
@@ -644,9 +653,7 @@ class Model:
         last = self.last_strobe
         while walk.ready < limit and walk.fire and self.irq_status & IRQ_SKIP:
             ready = walk.ready
-            if self.completion is not None:
-                kind = SPACING
-            elif walk.slot_edge < ready:
+            if walk.slot_edge < ready:
                 kind = LATE
             elif last is not None and walk.slot_edge - last < spacing:
                 kind = SPACING
@@ -815,6 +822,8 @@ class Model:
                         else "Locked" if state == LOCKED else "not Locked")] += 1
             if pending:
                 res.corners["SWAP written while one is pending"] += 1
+                if swap:
+                    res.corners["SWAP written at the edge a pending swap lands"] += 1
             if state != LOCKED:
                 swap = True
             elif not pending:
@@ -824,6 +833,9 @@ class Model:
             self.bank_history.append((edge, self.active))
         if write is not None and write[0] >= REG_SEG_BASE:
             addr, data = write
+            if addr & 4 and swap and rise and new_state == LOCKED:
+                res.corners["SEG_HI written at the edge its bank becomes active for a new "
+                            "walk"] += 1
             if addr & 4:
                 self.banks[idle][(addr - REG_SEG_BASE) >> 3] = (self.hold, data)
             else:
@@ -833,6 +845,7 @@ class Model:
         spacing = slot_min(before)
         slot = None
         skip = None
+        completion_skip = False
         clear_segment = False
         missed = False
         walk = self.walk
@@ -840,6 +853,8 @@ class Model:
             if rise:
                 missed = new_state == LOCKED
                 self.walk = None
+                if not missed:
+                    res.corners["walk cut at a rising edge that leaves Locked"] += 1
                 if walk.ready == edge and not walk.waiting or walk.slot_edge == edge:
                     res.corners["step or slot at an accepted rising edge"] += 1
                 if self.trace:
@@ -847,27 +862,36 @@ class Model:
                                       walk.phase, walk.slot_edge))
             else:
                 resolved = False
-                if walk.waiting:
-                    if walk.slot_edge == edge:
-                        slot = walk
-                        resolved = True
-                elif walk.ready == edge:
+                if not walk.waiting and walk.ready == edge:
                     resolved = True
                     if not walk.fire:
                         clear_segment = True
-                    elif self.completion is not None:
-                        skip = SPACING
-                        res.corners["walk slot while a completion runs"] += 1
                     elif walk.slot_edge < edge:
                         skip = LATE
                     elif (self.last_strobe is not None
                           and walk.slot_edge - self.last_strobe < spacing):
                         skip = SPACING
-                    elif walk.slot_edge == edge:
-                        slot = walk
                     else:
                         walk.waiting = True
                         resolved = False
+
+                # A waiting slot is checked again at its edge
+                if walk.waiting and walk.slot_edge == edge:
+                    resolved = True
+                    if self.completion is not None:
+                        skip = SPACING
+                        completion_skip = True
+                        walk.overlapped = True
+                        res.corners["walk slot at its edge while a completion runs"] += 1
+                    elif (self.last_strobe is not None
+                          and edge - self.last_strobe < spacing):
+                        skip = SPACING
+                        res.corners["walk slot at its edge within SLOT_MIN of a later strobe"] += 1
+                    else:
+                        slot = walk
+                        if walk.overlapped:
+                            res.corners["walk slot strobing after a completion skipped one of "
+                                        "its walk"] += 1
                 if slot is not None:
                     slot_phase = walk.phase
                     slot_regions = walk.regions(landing_window(after))
@@ -879,6 +903,8 @@ class Model:
                     self.walk = None
                     if resolved or slot is not None:
                         res.corners["step or slot at the edge that leaves Locked"] += 1
+                    if clear_segment:
+                        res.corners["segment with FIRE clear at the edge that leaves Locked"] += 1
                     if self.trace:
                         res.steps.append((edge, "STOPPED", walk.segment, walk.phase,
                                           walk.slot_edge))
@@ -964,8 +990,8 @@ class Model:
             res.strobes.append((edge, shot_id, int(fire), kind,
                                 slot_phase if slot is not None else None,
                                 slot_regions if slot is not None else ()))
-            if fill and group.strobes == group.size and skip is not None:
-                res.corners["walk step ready at a completion's last strobe"] += 1
+            if fill and group.strobes == group.size and completion_skip:
+                res.corners["walk slot at the edge of a completion's last strobe"] += 1
             if group.strobes == group.size:
                 push = {"group": group.number, "period": group.period, "phase": group.phase,
                         "fired": group.fired, "denied": group.denied, "filled": group.filled,
@@ -1019,11 +1045,14 @@ class Model:
             else:
                 events.append(LOG_OVERFLOW)
                 raised |= IRQ_LOG_OVERFLOW
+                res.corners["frame-log push lost to a full log"] += 1
                 if not self.irq_status & IRQ_LOG:
                     res.corners["push lost while IRQ_STATUS.LOG is clear"] += 1
         if ctrl is not None and ctrl & CTRL_STAT_CLEAR:
             if events:
                 res.corners["STAT_CLEAR and a counter increment"] += 1
+            if any(self.counters[index] == CNT_MAX - 1 for index in events):
+                res.corners["STAT_CLEAR at the edge a counter would saturate"] += 1
             self.stat_cleared = self.period_count != 0
             self.counters = [0] * len(COUNTER_NAMES)
         else:

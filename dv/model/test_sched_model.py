@@ -5,6 +5,7 @@ import os
 import random
 import sys
 import tempfile
+from collections import Counter
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -275,6 +276,68 @@ def test_fault_mid_group_completes_with_fire_low():
     assert got[r + 4002] == (sm.CAUSE_MIRROR_OK, 0)
 
 
+def test_completion_skips_only_the_slots_it_overlaps():
+    # A fired slot at R + 646 leaves a group of 4 with one strobe, and the segment with FIRE clear
+    # after it starts a completion at R + 662 that strobes at R + 1,480, 2,314 and 3,148. The
+    # next segment's slots at R + 2,000 and 3,100 wait at their ready edges and are spacing skips
+    # at their own edges, and the slots from R + 4,199 on strobe.
+    entries = [(FIRE | 0x010000, 0), (0x020000, 0), (FIRE | LAST | 0x0314CC, 0x01B0F8)]
+    bench = locked_bench(entries, extra=[(0x048, 4)])
+    r = LOCK_EDGE
+    bench.read(r + 3100, 0x004)
+    bench.read(r + 3150, 0x004)
+    for k, addr in enumerate((0x08C, 0x090, 0x098, 0x008, 0x0C8)):
+        bench.read(r + 5400 + 2 * k, addr)
+    res = sm.run(bench.scene(r + 5500), trace=True)
+    assert strobes(res) == [(r + 646, 0, 1), (r + 1480, 1, 0), (r + 2314, 2, 0),
+                            (r + 3148, 3, 0), (r + 4199, 4, 1), (r + 5299, 5, 1)]
+    steps = [(edge, outcome) for edge, outcome, *_ in res.steps if edge > r]
+    assert steps[:8] == [(r + 16, "WAIT"), (r + 646, "STROBE"), (r + 662, "SEGMENT"),
+                         (r + 678, "WAIT"), (r + 2000, "SPACING"), (r + 2016, "WAIT"),
+                         (r + 3100, "SPACING"), (r + 3116, "WAIT")]
+    got = reads(res)
+    assert got[r + 3100][0] >> 5 & 1 == 1
+    assert got[r + 3150][0] >> 5 & 1 == 0
+    assert got[r + 5400] == (0, 0)
+    assert got[r + 5402] == (2, 0)
+    assert got[r + 5404] == (3, 0)
+    assert got[r + 5406][0] & sm.IRQ_SKIP
+    assert got[r + 5408] == (1 | 3 << 20 | sm.END_SEGMENT << 30, 0)
+    assert res.corners["walk slot at its edge while a completion runs"] == 2
+    assert res.corners["walk slot strobing after a completion skipped one of its walk"] >= 2
+
+
+def test_slot_within_slot_min_of_a_completion_strobe_after_its_ready_edge():
+    # As above with slots at R + 2,000, 3,300 and 4,600. At its ready edge R + 2,016 the slot
+    # at R + 3,300 is 1,820 edges after the last strobe, but the completion's last strobe comes
+    # at R + 3,148, 152 edges before it, so it is a spacing skip at R + 3,300.
+    entries = [(FIRE | 0x010000, 0), (0x020000, 0), (FIRE | LAST | 0x0314CC, 0x01FFB1)]
+    bench = locked_bench(entries, extra=[(0x048, 4)])
+    r = LOCK_EDGE
+    bench.read(r + 4700, 0x090)
+    res = sm.run(bench.scene(r + 4800), trace=True)
+    assert strobes(res) == [(r + 646, 0, 1), (r + 1480, 1, 0), (r + 2314, 2, 0),
+                            (r + 3148, 3, 0), (r + 4600, 4, 1)]
+    assert (r + 3300, "SPACING") in [(edge, outcome) for edge, outcome, *_ in res.steps]
+    assert reads(res)[r + 4700] == (2, 0)
+    assert res.corners["walk slot at its edge within SLOT_MIN of a later strobe"] == 1
+
+
+def test_slot_at_a_completion_last_strobe_is_skipped():
+    # Groups of 3: the completion strobes at R + 1,480 and R + 2,314. The slot at R + 2,314
+    # comes while the completion runs, which includes the edge of its last strobe, and the
+    # slot at R + 3,148 is exactly SLOT_MIN after that strobe, so it strobes.
+    entries = [(FIRE | 0x010000, 0), (0x020000, 0), (FIRE | LAST | 0x039064, 0x014845)]
+    bench = locked_bench(entries, extra=[(0x048, 3)])
+    r = LOCK_EDGE
+    bench.read(r + 4000, 0x090)
+    res = sm.run(bench.scene(r + 4100))
+    assert strobes(res) == [(r + 646, 0, 1), (r + 1480, 1, 0), (r + 2314, 2, 0),
+                            (r + 3148, 3, 1), (r + 3982, 4, 1)]
+    assert reads(res)[r + 4000] == (1, 0)
+    assert res.corners["walk slot at the edge of a completion's last strobe"] == 1
+
+
 # Emission windows
 
 def test_window_closes_at_a_new_fired_strobe():
@@ -395,28 +458,40 @@ def test_table_read_and_access_errors():
 
 # Replay against a visit of every edge
 
-def random_scene(seed, periods=12):
-    """A short scene with chatter, faults, settings changes, emissions and maybe a reset."""
+def random_scene(seed, periods=12, overlap=False):
+    """A short scene with chatter, faults, settings changes, emissions and maybe a reset.
+
+    With overlap, longer periods hold runs of slots about SLOT_MIN apart between segments with
+    FIRE clear, so that group completions meet the slots of the segment after them.
+    """
     rng = random.Random(seed)
     bench = Bench(reset_last=rng.randint(2, 6))
-    period = rng.randint(9000, 14000)
+    period = rng.randint(30000, 60000) if overlap else rng.randint(9000, 14000)
     entries = []
     phase = 0
-    for index in range(rng.randint(1, 5)):
-        phase = min(phase + rng.randint(0, 1 << 22), sm.PHASE_MASK)
-        low = phase | rng.randint(0, 3) << 24 | rng.choice((FIRE, FIRE, 0))
-        entries.append((low, rng.choice((0, 1 << 18, 1 << 19, 3 << 18, 1 << 20))))
+    if overlap:
+        while phase < sm.PHASE_ONE * 7 // 8 and len(entries) < 12:
+            step = ((rng.randint(834, 1300) << 24) + period - 1) // period
+            entries.append((phase | rng.randint(0, 3) << 24 | FIRE, step))
+            phase += step * rng.randint(1, 5) + rng.randint(0, step)
+            entries.append((min(phase, sm.PHASE_MASK) | rng.randint(0, 3) << 24, 0))
+            phase += rng.randint(1, 1 << 20)
+    else:
+        for index in range(rng.randint(1, 5)):
+            phase = min(phase + rng.randint(0, 1 << 22), sm.PHASE_MASK)
+            low = phase | rng.randint(0, 3) << 24 | rng.choice((FIRE, FIRE, 0))
+            entries.append((low, rng.choice((0, 1 << 18, 1 << 19, 3 << 18, 1 << 20))))
     entries[-1] = (entries[-1][0] | LAST, entries[-1][1])
     bench.table(entries)
     bench.write(0x000, sm.CTRL_SWAP)
     bench.table(entries[::-1] if rng.random() < 0.3 else entries)
     bench.write(0x034, rng.choice((0x00010040, 0x00020010, 0x00000100)))
-    bench.write(0x028, rng.choice((sm.PERIOD_MAX, 300, 50)))
+    bench.write(0x028, rng.choice((sm.PERIOD_MAX, 300) if overlap else (sm.PERIOD_MAX, 300, 50)))
     bench.write(0x02C, rng.choice((sm.PERIOD_MAX, 400)))
     bench.write(0x030, rng.choice((sm.PERIOD_MAX, 2 * period)))
     bench.write(0x00C, rng.randint(0, sm.IRQ_MASK))
     bench.write(0x040, rng.randint(0, 0xFFFF))
-    bench.write(0x048, rng.randint(0, 6))
+    bench.write(0x048, rng.randint(2, 8) if overlap else rng.randint(0, 6))
     bench.write(0x04C, rng.randint(0, 700) << 16 | rng.randint(0, 700))
     bench.write(0x050, rng.randint(0, 3))
     bench.write(0x054, rng.randint(0, 2000))
@@ -427,8 +502,9 @@ def random_scene(seed, periods=12):
     edge = 300
     level = 0
     stop = rng.randint(end // 2, 2 * end)
+    wobble = 20 if overlap else 200
     while edge < min(end, stop):
-        half = period // 2 + rng.randint(-200, 200)
+        half = period // 2 + rng.randint(-wobble, wobble)
         for _ in range(rng.choice((1, 1, 3))):
             bench.seen("sense", edge, 1 - level)
             level = 1 - level
@@ -439,7 +515,7 @@ def random_scene(seed, periods=12):
         bench.seen("ok", low, 0)
         bench.seen("ok", low + rng.randint(1, 3000), 1)
     free = [e for e in range(300, end, 97) if all(abs(e - a[0]) > 2 for a in bench.accesses)]
-    for access_edge in rng.sample(free, 80):
+    for access_edge in rng.sample(free, 30 if overlap else 80):
         choice = rng.random()
         if choice < 0.5:
             bench.read(access_edge, rng.choice(
@@ -468,16 +544,31 @@ def random_scene(seed, periods=12):
     return bench.scene(end)
 
 
+def replay_both(scene, seed):
+    fast = sm.run(scene)
+    dense = sm.run(scene, dense=True)
+    assert fast.stopped == dense.stopped, seed
+    assert fast.outs == dense.outs, seed
+    assert fast.accesses == dense.accesses, seed
+    assert fast.log == dense.log, seed
+    assert fast.stats["counters"] == dense.stats["counters"], seed
+    return fast
+
+
 def test_event_replay_matches_every_edge():
     for seed in range(12):
-        scene = random_scene(seed)
-        fast = sm.run(scene)
-        dense = sm.run(scene, dense=True)
-        assert fast.stopped == dense.stopped, seed
-        assert fast.outs == dense.outs, seed
-        assert fast.accesses == dense.accesses, seed
-        assert fast.log == dense.log, seed
-        assert fast.stats["counters"] == dense.stats["counters"], seed
+        replay_both(random_scene(seed), seed)
+
+
+def test_event_replay_matches_every_edge_with_completions_over_slots():
+    met = Counter()
+    for seed in range(100, 108):
+        met.update(replay_both(random_scene(seed, periods=8, overlap=True), seed).corners)
+    # the scenes must meet the slots that a completion skips and those that strobe after it
+    for name in ("walk slot at its edge while a completion runs",
+                 "walk slot at its edge within SLOT_MIN of a later strobe",
+                 "walk slot strobing after a completion skipped one of its walk"):
+        assert met[name] > 0, name
 
 
 # Scene files and checking
