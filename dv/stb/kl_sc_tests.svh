@@ -1531,6 +1531,330 @@ task automatic test_lock_time();
   end
 endtask
 
+// Runs of one to three slots, each ended by a segment with FIRE clear and followed by a segment
+// whose first slot lies a gap after the run's last slot, so that the group completion started
+// by the segment with FIRE clear meets that segment's slots. Some gaps are whole multiples of
+// SLOT_MIN, which puts slots at or next to the completion's strobes.
+function automatic kl_sc_table overlap_table(real period, int slot_min);
+  kl_sc_table table_out = new();
+  real        at = 40.0;
+  int         region = rng.below(REGIONS);
+  while (1) begin
+    int  run = 1 + rng.below(3);
+    real gap = rng.chance(0.5) ? real'(slot_min * (1 + rng.below(3))) + rng.range(-1.5, 1.5) :
+                                 rng.range(real'(slot_min) + 6.0, 3.3 * real'(slot_min));
+    real step = rng.range(real'(slot_min), 1.4 * real'(slot_min));
+    int  slots = 5 + rng.below(5);
+    real last = at + 1000.0 * real'(run - 1);
+    real finish = last + gap + step * real'(slots - 1);
+    if (finish + 2000.0 > period) break;
+    table_out.add(phase_of(at, period), phase_of(1000.0, period), region, 1);
+    table_out.add(phase_of(last + 100.0, period), 0, (region + 1) % REGIONS, 0);
+    table_out.add(phase_of(last + gap, period), phase_of(step, period), (region + 2) % REGIONS, 1);
+    at = finish + 1000.0;
+    region = (region + 3) % REGIONS;
+  end
+
+  // The walk ends with FIRE clear, so its last group completes before the next walk
+  table_out.add(phase_of(at - 500.0, period), 0, region, 0);
+  return table_out;
+endfunction
+
+// Segments after one with FIRE clear in which a slot had no fired strobe at its edge, with a
+// strobe of fire low within SLOT_MIN of that edge, and a later slot fired at its own edge
+function automatic int overlaps_met(kl_sc_table table_in, longint from_edge, int slot_min);
+  longint edges[$];
+  longint low_edges[$];
+  bit     fired_at[longint];
+  int     met = 0;
+  foreach (strobes[index]) begin
+    if (strobes[index].fire) fired_at[strobes[index].edge_index] = 1;
+    else low_edges.push_back(strobes[index].edge_index);
+  end
+  accepted_rising(edges);
+  for (int index = 1; index + 1 < edges.size(); index++) begin
+    longint rise = edges[index];
+    longint period = rise - edges[index-1];
+    if (rise < from_edge || edges[index+1] > longint'(edge_count)) continue;
+    for (int segment = 1; segment < table_in.size(); segment++) begin
+      longint phase = table_in.segments[segment].start;
+      bit     skipped = 0;
+      if (!table_in.segments[segment].fire || table_in.segments[segment-1].fire) continue;
+      while (phase < table_in.bound(segment)) begin
+        longint slot_edge = rise + longint'(written.offset) + ((phase * period) >> 24);
+        if (fired_at.exists(slot_edge)) begin
+          met += skipped;
+          break;
+        end
+        foreach (low_edges[low]) begin
+          longint distance = low_edges[low] - slot_edge;
+          if (distance < 0) distance = -distance;
+          if (distance < longint'(slot_min)) skipped = 1;
+        end
+        phase += table_in.segments[segment].step;
+      end
+    end
+  end
+  return met;
+endfunction
+
+// Group completions over the slots of the segment after the one that started them: the slots
+// that come while the completion runs are skipped at their edges, and the later ones strobe
+task automatic test_completion_overlap();
+  sched_setup_t setup;
+  int           total = 0;
+  edge_limit = 64'd4_000_000;
+  mirror.delay = rng.range(2.0, 8.0);
+  start_mirror(pick_rate(4.5e3, 5.5e3), 1.0, 0, 0.0, 0.0);
+  setup = default_setup(plant_period);
+  setup.lock_periods = 1;
+  setup.region_cap = 128 * setup.pulse_energy;
+  setup.region_refill = 16 * setup.pulse_energy;
+  setup.global_cap = 1024 * setup.pulse_energy;
+  setup.global_refill = 64 * setup.pulse_energy;
+  apply_setup(setup);
+  write_reg(SC_IRQ_ENABLE, 32'h1ff);
+
+  // Groups of 3 to 6 at SLOT_MIN 834 and above it, then groups long enough for a completion to
+  // run into the next walk
+  for (int round = 0; round < 3; round++) begin
+    kl_sc_table table_in;
+    longint     from_edge;
+    int         met;
+    int         slot_min = (round == 1) ? 900 + rng.below(200) : SLOT_MIN_FLOOR;
+    int         frame_shots = (round == 2) ? 10 + rng.below(10) : 3 + rng.below(4);
+    if (round > 0) begin
+      disable_block();
+      run_for(longint'(written.frame_shots) * 1400 + 2000, 0.02);
+    end
+    table_in = overlap_table(plant_period, slot_min);
+    write_reg(SC_SLOT_MIN, 32'(slot_min));
+    write_reg(SC_FRAME_SHOTS, 32'(frame_shots));
+    load_both(table_in);
+    enable_block();
+    expect_lock(setup.lock_periods + 3);
+    from_edge = longint'(edge_count);
+    run_periods(4, 0.02);
+    met = overlaps_met(table_in, from_edge, slot_min);
+    $display("kl_sc_tb: completion overlap at SLOT_MIN %0d, groups of %0d: %0d segments with slots skipped under a completion and later slots fired",
+             slot_min, frame_shots, met);
+    if (round < 2) total += met;
+  end
+  if (total == 0) report_error("no completion met the slots of a segment that fired after it");
+  drain_log();
+endtask
+
+// A read whose access phase ends at the given edge, with its data
+task automatic aim_read_data(longint done_at, logic [11:0] address, output logic [31:0] data);
+  bit slverr;
+  longint done_edge;
+  if (longint'(edge_count) > done_at - 2) begin
+    $fatal(1, "read aimed at edge %0d planned too late", done_at);
+  end
+  wait_edge(done_at - 2);
+  access(1'b0, address, '0, 4'h0, 3'b000, data, slverr, done_edge);
+  if (done_edge != done_at) $fatal(1, "read aimed at edge %0d ended at %0d", done_at, done_edge);
+endtask
+
+// The next accepted rising edge, at least margin edges ahead with none before it
+task automatic await_next_rising(longint margin, output longint rising);
+  forever begin
+    await_rising(0, rising);
+    if (rising - longint'(edge_count) >= margin) return;
+    wait_edge(rising + 1);
+  end
+endtask
+
+// The late count steps to 65,535 at an edge that the bench works out from the rising edges:
+// every step of the table's first segment is late, the walk ends before the next rising edge,
+// and STAT_CLEAR is written at that edge
+task automatic clear_at_saturation();
+  kl_sc_table  late_table = new();
+  int          late_slots = int'((plant_period - 400.0) / 16.0) - 1;
+  int          walks = (65535 + late_slots - 1) / late_slots;
+  int          rest = 65535 - (walks - 1) * late_slots;
+  longint      rising;
+  longint      clear_at;
+  longint      target = EDGE_NEVER;
+  longint      edges[$];
+  logic [31:0] data;
+
+  // Slots at every phase from 0, each late at its ready edge, then a segment with FIRE clear
+  late_table.add(0, 1, 0, 1);
+  late_table.add(longint'(late_slots), 0, 0, 0);
+  disable_block();
+  run_for(longint'(written.frame_shots) * 1400 + 2000, 0.02);
+  load_both(late_table);
+  enable_block();
+  expect_lock(written.lock_periods + 3);
+
+  // Counters cleared after a walk has ended, then the walks-th walk after it saturates
+  await_next_rising(100, rising);
+  clear_at = rising + 16 * longint'(late_slots + 1) + 100;
+  aim_write(clear_at, SC_CTRL, ctrl_word(1, 0, 0, 1));
+  while (target == EDGE_NEVER) begin
+    int count = 0;
+    wait_cycles(longint'(plant_period / 4.0));
+    accepted_rising(edges);
+    foreach (edges[index]) begin
+      if (edges[index] <= clear_at) continue;
+      count++;
+      if (count == walks) begin
+        target = edges[index] + 16 * longint'(rest);
+        break;
+      end
+    end
+  end
+  aim_read_data(target - 3, SC_LATE_COUNT, data);
+  if (data[15:0] != 16'hfffe) begin
+    report_error($sformatf("late count %0d before edge %0d, so STAT_CLEAR at edge %0d misses the step to 65,535",
+                           data[15:0], target - 3, target));
+  end
+  aim_write(target, SC_CTRL, ctrl_word(1, 0, 0, 1));
+  read_reg(SC_IRQ_STATUS, data);
+  read_reg(SC_LATE_COUNT, data);
+  run_for(2000, 0.05);
+endtask
+
+// Requests that meet at one edge and that the other tests leave out: a push lost while
+// IRQ_STATUS.LOG is clear, a pop of an empty log at a push, SWAP at the edge a pending swap
+// lands, a table write at the edge its bank becomes active for a new walk, faults that gather
+// in FAULT_CAUSE, FAULT_CLEAR and a disable at the edge of a fault, mirror OK low at a rising
+// edge, and STAT_CLEAR at the edge a counter steps to 65,535
+task automatic test_edge_meetings();
+  sched_setup_t setup;
+  kl_sc_table   table_in;
+  longint       rising;
+  longint       slot_edges[$];
+  logic [31:0]  data;
+  edge_limit = 64'd4_000_000;
+  mirror.delay = 2.0 + real'(rng.below(6)) + 0.5;
+  start_mirror(real'(33000 + rng.below(600)), 0.0, 0, 0.0, 0.0);
+  setup = default_setup(plant_period);
+  setup.frame_shots = 1;
+  table_in = grid_table(plant_period, 1000.0, 8, 8, 0);
+  bring_up(setup, table_in, setup.lock_periods + 3);
+  run_periods(1, 0.02);
+
+  // A full log loses a push while IRQ_STATUS.LOG is clear, which the lost push sets again
+  read_reg(SC_STATUS, data);
+  while (data[12:8] != 5'd16) begin
+    wait_cycles(1000);
+    read_reg(SC_STATUS, data);
+  end
+  await_slots(60, 1, slot_edges);
+  wait_edge(slot_edges[0] + 2);
+  write_reg(SC_IRQ_STATUS, 32'h0c0);
+  read_reg(SC_IRQ_STATUS, data);
+  wait_edge(slot_edges[0] + 1500);
+  read_reg(SC_IRQ_STATUS, data);
+  read_reg(SC_LOG_OVERFLOW_COUNT, data);
+
+  // A pop of an empty log at the edge of a push appends the entry
+  drain_log();
+  for (int round = 0; round < 2; round++) begin
+    await_slots(20, 2, slot_edges);
+    wait_edge(slot_edges[0] + 2);
+    drain_log();
+    aim_write(slot_edges[1], SC_CTRL, ctrl_word(1, 0, 0, 0, 1));
+    read_reg(SC_LOG_PHASE, data);
+    read_reg(SC_STATUS, data);
+  end
+
+  // SWAP written at the edge at which a pending swap lands changes nothing. Both banks hold the
+  // table, and the bench's belief takes the second request back.
+  load_idle(table_in);
+  for (int round = 0; round < 2; round++) begin
+    await_next_rising(300, rising);
+    aim_write(rising - 100 - rng.below(100), SC_CTRL, ctrl_word(1, 0, 1));
+    aim_write(rising, SC_CTRL, ctrl_word(1, 0, 1));
+    active_bank = 1 - active_bank;
+    meter.map = banks[active_bank];
+    read_reg(SC_STATUS, data);
+    run_periods(1, 0.02);
+  end
+
+  // Entry 0's STEP written at the rising edge at which a pending swap makes its bank active: the
+  // walk that starts there uses it
+  begin
+    longint old_step = table_in.segments[0].step;
+    longint new_step = phase_of(1500.0 + real'(rng.below(400)), plant_period);
+    await_next_rising(300, rising);
+    aim_write(rising - 100, SC_CTRL, ctrl_word(1, 0, 1));
+    aim_write(rising - 3, SC_SEG_BASE, table_in.lo_word(0));
+    aim_write(rising, 12'(SC_SEG_BASE + 4), {8'h00, 24'(new_step)});
+    banks[active_bank].segments[0].step = new_step;
+    banks[1-active_bank].segments[0].step = old_step;
+    run_periods(2, 0.03);
+  end
+
+  // Faults gather in FAULT_CAUSE until FAULT_CLEAR: mirror OK, a disable and enable, and an
+  // unexpected pulse
+  mirror.set_ok_at_edge(0, longint'(edge_count) + 40);
+  mirror.set_ok_at_edge(1, longint'(edge_count) + 44);
+  run_for(400, 0.0);
+  disable_block();
+  enable_block();
+  expect_lock(setup.lock_periods + 3);
+  laser.extra(now_cycles() + 20.0);
+  run_for(400, 0.0);
+  read_reg(SC_FAULT_CAUSE, data);
+  read_reg(SC_STATUS, data);
+  fault_clear();
+  read_reg(SC_FAULT_CAUSE, data);
+  expect_lock(setup.lock_periods + 3);
+
+  // FAULT_CLEAR, then a disable, at the edge at which mirror OK seen low enters Fault
+  for (int round = 0; round < 2; round++) begin
+    longint ok_edge = longint'(edge_count) + 100;
+    mirror.set_ok_at_edge(0, ok_edge);
+    mirror.set_ok_at_edge(1, ok_edge + 3);
+    aim_write(ok_edge + 2, SC_CTRL, ctrl_word(round == 0, round == 0));
+    read_reg(SC_FAULT_CAUSE, data);
+    read_reg(SC_STATUS, data);
+    run_for(300, 0.0);
+    if (round == 0) fault_clear();
+    else enable_block();
+    expect_lock(setup.lock_periods + 3);
+  end
+
+  // Mirror OK seen low at an accepted rising edge: the edge measures its period, the walk stops
+  // with no missed count, and the state leaves Locked
+  await_next_rising(300, rising);
+  mirror.set_ok_at_edge(0, rising - 2);
+  mirror.set_ok_at_edge(1, rising + 2);
+  wait_edge(rising + 10);
+  read_reg(SC_MISSED_COUNT, data);
+  read_reg(SC_PERIOD, data);
+  read_reg(SC_FAULT_CAUSE, data);
+  fault_clear();
+  expect_lock(setup.lock_periods + 3);
+  run_periods(1, 0.02);
+
+  clear_at_saturation();
+
+  // A walk whose one slot lies past the next rising edge is cut there, with a missed count while
+  // the state stays Locked and none at the rising edge at which mirror OK is seen low
+  begin
+    kl_sc_table tail_table = new();
+    tail_table.add(PHASE_FULL - 64, 0, 0, 1);
+    disable_block();
+    write_reg(SC_OFFSET, 32'd300);
+    load_both(tail_table);
+    enable_block();
+    expect_lock(setup.lock_periods + 3);
+    run_periods(1.5, 0.02);
+    await_next_rising(300, rising);
+    mirror.set_ok_at_edge(0, rising - 2);
+    mirror.set_ok_at_edge(1, rising + 2);
+    wait_edge(rising + 10);
+    read_reg(SC_MISSED_COUNT, data);
+    fault_clear();
+    expect_lock(setup.lock_periods + 3);
+    run_periods(1, 0.02);
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lock":           test_lock();
@@ -1545,10 +1869,12 @@ task automatic run_test(string name);
     "swap":           test_swap();
     "skips":          test_skips();
     "completion":     test_completion();
+    "completion_overlap": test_completion_overlap();
     "log_overflow":   test_log_overflow();
     "emissions":      test_emissions();
     "reset_mid":      test_reset_mid();
     "collisions":     test_collisions();
+    "edge_meetings":  test_edge_meetings();
     "throughput":     test_throughput();
     "phase":          test_phase();
     "phase50":        test_phase50();

@@ -3,8 +3,8 @@
 # targets from the plant's own record. A run named in SC_KNOWN_FAIL is reported but does not fail
 # the target.
 SC_TESTS := lock drift period_jump stall mirror_ok energy cap_lower region_edges slot_min_floor \
-            swap skips completion log_overflow emissions reset_mid collisions \
-            throughput phase phase50 lock_time
+            swap skips completion completion_overlap log_overflow emissions reset_mid collisions \
+            edge_meetings throughput phase phase50 lock_time
 SC_KNOWN_FAIL :=
 SC_F := dv/stb/stb.f
 SC_DUT := kl_sched kl_sc_tracker kl_sc_planner kl_sc_walk kl_sc_group kl_sc_table kl_sc_edge_mult \
