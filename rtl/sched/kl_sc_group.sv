@@ -2,7 +2,8 @@
 // Walk slots and completion strobes meet here, and the shot ID, the edges since the last strobe
 // and the group's counts step with both. A group that is left partly filled by a FIRE-clear segment
 // or by the state leaving Locked is completed with fire-low strobes, each at the first edge that is
-// SLOT_MIN after the strobe before it. A group's log entry is pushed at its last strobe.
+// SLOT_MIN after the strobe before it, and the walk holds its slots back while that runs. A group's
+// log entry is pushed at its last strobe.
 module kl_sc_group
   import kl_sc_pkg::*;
 #(

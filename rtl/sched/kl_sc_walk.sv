@@ -3,7 +3,8 @@
 // that a countdown runs from the edge at which the step before it resolved: fetch the entries, form
 // the segment bound, put the slot phase and the bound through the multiplier, then compare. All of
 // it is done within the 16 edges after which the step is ready, and the step then resolves as a
-// FIRE-clear segment, a late or spacing skip, or a wait for the slot edge, which gives the strobe.
+// FIRE-clear segment, a late or spacing skip, or a wait for the slot edge. There the slot is checked
+// again, and it strobes unless a group completion runs or a strobe came less than SLOT_MIN before.
 module kl_sc_walk
   import kl_sc_pkg::*;
 #(
@@ -87,6 +88,7 @@ module kl_sc_walk
   logic [GAP_W-1:0] lead_q;
   logic two_q;
   logic spaced_q;
+  logic edge_spaced_q;
 
   logic start;
   logic leave;
@@ -97,6 +99,8 @@ module kl_sc_walk
   logic resolve_late;
   logic resolve_spacing;
   logic resolve_wait;
+  logic at_slot_edge;
+  logic skip_at_slot_edge;
   logic slot_now;
   logic resolved;
   logic last_segment;
@@ -106,6 +110,7 @@ module kl_sc_walk
   logic [TIME_W-1:0] window_excess;
   logic [GAP_W:0] reach_plain;
   logic [GAP_W:0] reach_after_strobe;
+  logic [GAP_W:0] gap_after;
 
   // Edge counter, the number of the coming edge
   always_ff @(posedge clk) begin
@@ -125,11 +130,15 @@ module kl_sc_walk
   assign due = (now_q == slot_edge_q);
 
   assign resolve_clear = ready && !current_q.fire;
-  assign resolve_spacing = ready && current_q.fire && (completing || (!late_q && !spaced_q));
-  assign resolve_late = ready && current_q.fire && !completing && late_q;
-  assign resolve_wait = ready && current_q.fire && !completing && !late_q && spaced_q;
-  assign slot_now = (resolve_wait || (walk_q && wait_q && !rise)) && due;
-  assign resolved = resolve_clear || resolve_spacing || resolve_late || slot_now;
+  assign resolve_late = ready && current_q.fire && late_q;
+  assign resolve_spacing = ready && current_q.fire && !late_q && !spaced_q;
+  assign resolve_wait = ready && current_q.fire && !late_q && spaced_q;
+
+  // Second check at the slot edge, which may be the ready edge itself
+  assign at_slot_edge = (resolve_wait || (walk_q && wait_q && !rise)) && due;
+  assign skip_at_slot_edge = at_slot_edge && (completing || !edge_spaced_q);
+  assign slot_now = at_slot_edge && !completing && edge_spaced_q;
+  assign resolved = resolve_clear || resolve_spacing || resolve_late || at_slot_edge;
 
   // Walk control
   always_ff @(posedge clk) begin
@@ -286,7 +295,8 @@ module kl_sc_walk
     end
   end
 
-  // Spacing at the ready edge, one edge ahead: the slot edge less the last strobe, against SLOT_MIN
+  // Spacing at the ready edge, one edge ahead: the slot edge less the last strobe, against SLOT_MIN.
+  // A completion strobe at the ready edge itself does not count here, the slot edge check sees it.
   assign reach_plain = (GAP_W + 1)'(lead_q) + (GAP_W + 1)'(gap) + 1'b1;
   assign reach_after_strobe = (GAP_W + 1)'(lead_q) + 1'b1;
 
@@ -297,6 +307,18 @@ module kl_sc_walk
       spaced_q <= reach_after_strobe >= (GAP_W + 1)'(slot_min);
     end else begin
       spaced_q <= reach_plain >= (GAP_W + 1)'(slot_min);
+    end
+  end
+
+  // Spacing at the coming edge, one edge ahead, for the slot edge check. The walk runs only while
+  // Locked and a rising edge restarts it, so SLOT_MIN never changes at the edge before a slot edge.
+  assign gap_after = (GAP_W + 1)'(gap) + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      edge_spaced_q <= 1'b0;
+    end else begin
+      edge_spaced_q <= !strobe && (gap_after >= (GAP_W + 1)'(slot_min));
     end
   end
 
@@ -311,7 +333,7 @@ module kl_sc_walk
   assign two_regions  = two_q;
   assign fire_clear   = resolve_clear;
   assign late         = resolve_late;
-  assign spacing      = resolve_spacing;
+  assign spacing      = resolve_spacing || skip_at_slot_edge;
   assign missed       = start && walk_q;
 
 endmodule
