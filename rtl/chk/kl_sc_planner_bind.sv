@@ -13,6 +13,8 @@ bind kl_sc_planner kl_sc_planner_chk u_planner_chk (
     .strobe       (strobe),
     .walk_slot    (walk_slot),
     .fill         (u_group.fill_now),
+    .fire_clear   (fire_clear),
+    .completing   (completing),
     .fired        (fired),
     .denied       (u_group.denied_now),
     .log_push     (u_group.group_done),

@@ -15,6 +15,8 @@ module kl_sc_planner_chk
     input logic                          strobe,
     input logic                          walk_slot,
     input logic                          fill,
+    input logic                          fire_clear,
+    input logic                          completing,
     input logic                          fired,
     input logic                          denied,
     input logic                          log_push,
@@ -43,6 +45,9 @@ module kl_sc_planner_chk
   logic [LOG_COUNT_W-1:0] denied_q;
   logic [LOG_COUNT_W-1:0] filled_q;
   logic [SLOT_MIN_W-1:0] slot_min_floor;
+  logic group_end;
+  logic open_after;
+  logic running_q;
 
   assign slot_min_floor = (slot_min < SLOT_MIN_W'(SLOT_MIN_FLOOR)) ? SLOT_MIN_W'(SLOT_MIN_FLOOR) :
       slot_min;
@@ -83,6 +88,21 @@ module kl_sc_planner_chk
     end
   end
 
+  // Our own view of a running completion: from the edge after a FIRE-clear segment or a state
+  // leaving Locked finds a group partly filled, up to and including the group's last strobe
+  assign group_end  = strobe && (held_q + 1'b1 == size_now);
+  assign open_after = strobe ? !group_end : (held_q != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else if (running_q) begin
+      running_q <= !group_end;
+    end else begin
+      running_q <= (fire_clear || ((state_q == ST_LOCKED) && (state_d != ST_LOCKED))) && open_after;
+    end
+  end
+
   // Strobes
   a_strobe_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) shot_strobe_o |-> since_q >= SinceW'(slot_min_q))
@@ -94,6 +114,15 @@ module kl_sc_planner_chk
 
   a_strobe_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(walk_slot && fill));
+
+  a_slot_not_completing :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_slot |-> !running_q);
+
+  a_fill_completing :
+  assert property (@(posedge clk) disable iff (!rst_n) fill |-> running_q);
+
+  a_completing_status :
+  assert property (@(posedge clk) disable iff (!rst_n) completing == running_q);
 
   a_strobe_id :
   assert property (@(posedge clk) disable iff (!rst_n) shot_strobe_o |-> shot_id_o == id_q);
