@@ -90,6 +90,8 @@ class Walk:
         self.base = start + offset
         self.bank = bank
         self.waiting = False
+        self.cleared_at = None
+        self.held_back = False
         self.load(0)
         self.ready = start + STEP_EDGES
 
@@ -151,6 +153,24 @@ class Planner:
         self.shown = self.status()
         self.counts = Counter()
 
+    def slot_edge_check(self, walk, edge, slot_min):
+        """Second check of a waiting slot at its edge: None when it strobes, else the skip."""
+        counts = self.counts
+        if self.completion is not None:
+            counts["edge_skip_completing"] += 1
+            if walk.cleared_at is not None and walk.cleared_at < walk.index:
+                counts["edge_skip_after_clear"] += 1
+            walk.held_back = True
+            return "spacing"
+        if self.last_strobe is not None and edge - self.last_strobe < slot_min:
+            counts["edge_skip_spacing"] += 1
+            return "spacing"
+        if walk.held_back:
+            counts["slot_after_edge_skip"] += 1
+        if edge == walk.ready:
+            counts["slot_at_ready"] += 1
+        return None
+
     def status(self):
         head = self.log[0] if self.log else (0, 0, 0, 0, 0, 0, 0)
         return (self.active, int(self.pending), int(self.completion is not None), len(self.log),
@@ -191,7 +211,7 @@ class Planner:
         # Walk
         slot = None
         skip = None
-        clear = False
+        clear = None
         missed = False
         walk = self.walk
         if walk is not None:
@@ -200,28 +220,25 @@ class Planner:
                 self.walk = None
             else:
                 resolved = False
-                if walk.waiting:
-                    if walk.slot_edge == edge:
-                        slot = walk
-                        resolved = True
-                elif walk.ready == edge:
+                if walk.ready == edge and not walk.waiting:
                     resolved = True
                     if not walk.fire:
-                        clear = True
-                    elif self.completion is not None:
-                        skip = "spacing"
-                        self.counts["spacing_completing"] += 1
+                        clear = walk.index
                     elif walk.slot_edge < edge:
                         skip = "late"
                     elif (self.last_strobe is not None
                           and walk.slot_edge - self.last_strobe < slot_min):
                         skip = "spacing"
-                    elif walk.slot_edge == edge:
-                        slot = walk
-                        self.counts["slot_at_ready"] += 1
                     else:
                         walk.waiting = True
                         resolved = False
+                        if walk.slot_edge == edge:
+                            self.counts["slot_edge_at_ready"] += 1
+                if walk.waiting and walk.slot_edge == edge:
+                    resolved = True
+                    skip = self.slot_edge_check(walk, edge, slot_min)
+                    if skip is None:
+                        slot = walk
                 slot_info = None
                 if slot is not None:
                     slot_info = (walk.phase,) + walk.regions(before["landing"])
@@ -268,8 +285,9 @@ class Planner:
         if self.completion is None and self.group is not None:
             if state == LOCKED and new_state != LOCKED:
                 self.completion = END_DISABLE if new_state == OFF else END_FAULT
-            elif clear:
+            elif clear is not None:
                 self.completion = END_NO_FIRE
+                walk.cleared_at = clear
 
         # Frame log
         overflow = False
@@ -297,7 +315,7 @@ class Planner:
         counts["missed"] += int(missed)
         counts["push"] += int(push is not None)
         counts["overflow"] += int(overflow)
-        counts["clear"] += int(clear)
+        counts["clear"] += int(clear is not None)
         counts["read"] += int(read_data is not None)
         if slot is not None:
             counts["two_regions"] += slot_info[3]
@@ -537,6 +555,22 @@ def far_table(rng, period):
     return fill_table([pack(near, 1, True, False, 0), pack(far, 2, True, True, 0)], rng)
 
 
+def handover_table(rng, period):
+    """Three slots, a segment with FIRE clear and then slots 1,500 edges apart to the period's
+    end. With SLOT_MIN 1,000 and groups of 8, the completion after the third slot strobes at about
+    5,200 to 9,200. The slots at 5,300, 6,800 and 8,300 wait and are skipped at their edges while
+    it runs, the one at 9,800 is skipped as too close to its last strobe, and those from 11,300 on
+    strobe."""
+    def phase(cycles):
+        return cycles_to_phase(cycles, period)
+    words = [
+        pack(phase(2000), 30, True, False, phase(1100)),
+        pack(phase(4500), 31, False, False, 0),
+        pack(phase(5300), 32, True, True, phase(1500)),
+    ]
+    return fill_table(words, rng)
+
+
 def example_table(rng):
     """The period worked through in the design document."""
     words = [
@@ -757,6 +791,24 @@ def build(seed):
     end = scene.run_periods([period] * 2)
     scene.pops(lock, end + 1000, 2000)
 
+    # A completion after a segment with FIRE clear overlaps the waiting slots of the next segment.
+    # They are skipped at their edges while it runs and the later slots of the same walk strobe.
+    scene.set_state(end + 7, OFF)
+    period = 40000
+    edge = scene.write_bank(end + 20, handover_table(rng, period))
+    scene.swap(edge + 2)
+    scene.configure(edge + 3, slot_min=1000, frame_shots=8, offset=0, landing=400)
+    scene.run_to(edge + 3)
+    assert scene.model.group is None and scene.model.completion is None
+    before = Counter(scene.model.counts)
+    lock = scene.lock(edge + 10, [period] * 4)
+    end = scene.run_periods([period] * 3)
+    scene.pops(lock, end, 10000)
+    scene.run_to(lock + 12000)
+    gained = scene.model.counts - before
+    for name in ("edge_skip_after_clear", "edge_skip_spacing", "slot_after_edge_skip"):
+        assert gained[name] > 0, f"handover case misses {name}"
+
     # The rest: random tables, periods and settings, with faults, disables and swaps
     for _ in range(6):
         scene.set_state(end + 7, FAULT if rng.random() < 0.5 else OFF)
@@ -848,7 +900,8 @@ def main(argv=None):
     counts = scene.model.counts
     needed = ["strobe", "fired", "denied", "fill", "late", "spacing", "missed", "push",
               "overflow", "clear", "read", "two_regions", "slot_at_ready", "slot_at_leave",
-              "end_0", "end_1", "end_2", "end_3", "swap", "pop_at_push", "spacing_completing",
+              "end_0", "end_1", "end_2", "end_3", "swap", "pop_at_push", "edge_skip_completing",
+              "edge_skip_after_clear", "edge_skip_spacing", "slot_after_edge_skip",
               "full_pop_push"]
     missing = [name for name in needed if counts[name] == 0]
     summary = ", ".join(f"{name} {counts[name]}" for name in sorted(counts))

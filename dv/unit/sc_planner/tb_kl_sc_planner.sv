@@ -70,6 +70,8 @@ module tb_kl_sc_planner;
   int errors = 0;
   int compared = 0;
   int events_seen = 0;
+  int edge_skips_completing = 0;
+  int edge_skips_spacing = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -294,6 +296,15 @@ module tb_kl_sc_planner;
       row[ColEntry+6] = u_dut.u_group.entry.group_end;
     end
 
+    // Skips of waiting slots at their own edge, as the design sees them
+    if (u_dut.u_walk.skip_at_slot_edge) begin
+      if (u_stat_if.completing) begin
+        edge_skips_completing++;
+      end else begin
+        edge_skips_spacing++;
+      end
+    end
+
     // The strobe's own view across the interfaces
     if (u_slot_if.slot !== (u_stat_if.strobe && !u_stat_if.fill)) begin
       fail($sformatf(
@@ -440,9 +451,19 @@ module tb_kl_sc_planner;
            expected[next_expected][ColEdge]
            ));
     end
+    if ((edge_skips_completing == 0) || (edge_skips_spacing == 0)) begin
+      fail($sformatf(
+           "slots skipped at their edge: %0d during a completion, %0d too close to a strobe",
+           edge_skips_completing,
+           edge_skips_spacing
+           ));
+    end
     if (errors == 0) begin
       $display("tb_kl_sc_planner: PASS, %0d edges, %0d event lines matched, %0d multiplier vectors",
                finish, compared, mult_checked);
+      $display(
+          "tb_kl_sc_planner: %0d slots skipped at their edge during a completion, %0d too close to a strobe",
+          edge_skips_completing, edge_skips_spacing);
     end else begin
       $display("tb_kl_sc_planner: FAIL, %0d mismatches", errors);
     end
