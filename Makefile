@@ -18,6 +18,7 @@ include tools/pnr.mk
 include tools/gl.mk
 include dv/cov/coverage.mk
 include dv/stb/sched.mk
+include dv/schain/schain.mk
 
 RTL_F       := rtl/kl.f
 SIM_F       := rtl/kl_sim.f
@@ -343,7 +344,7 @@ summary:
 	  case $$(cat $$f 2>/dev/null) in PASS) cpass=$$((cpass+1));; *) cfail=$$((cfail+1));; esac; done; \
 	echo "chained runs: $$cpass passed, $$cfail failed"; test $$fail -eq 0 -a $$cfail -eq 0
 
-test: model-selftest unit top weather-score xcorr chain xcorr-ghost-score xcorr-monitor-score
+test: model-selftest unit top weather-score xcorr chain xcorr-ghost-score xcorr-monitor-score schain
 	@$(MAKE) -s summary
 	@$(MAKE) -s xcorr-summary
 
