@@ -22,7 +22,7 @@ typedef struct {
 } sched_setup_t;
 
 // A probe programs the design against the bench's plan or shifts the plant, so that a check is
-// seen to fail: misalign, listen, latency, offset, slot_min
+// seen to fail: misalign, xfirst, listen, latency, offset, slot_min
 string probe = "";
 
 // Settings of the scheduler for the 2 kHz mirror. The caps leave credit to spare unless a test
@@ -834,7 +834,12 @@ task automatic test_xreset();
   bit at_strobe = rng.below(2) == 0 || seed == 1;
   random_code_table(0, 1023);
   bring_up(setup, grid_table(phase_of(900.0), 8, 0), target_scene());
-  wait_group(1, 10, 40);
+  if (probe == "xfirst") begin
+    at_strobe = 1;
+    wait_group(1, 0, 0);
+  end else begin
+    wait_group(1, 10, 40);
+  end
   if (!at_strobe) wait_between_strobes();
   reset_xcorr(2 + rng.below(6), at_strobe);
   configure_xcorr();

@@ -68,13 +68,15 @@ schain-targets: schain-target-throughput schain-target-phase schain-target-frame
 
 # Probes: runs that program the design against the bench's plan or shift the plant, so that a
 # check must fail. A probe that passes fails this target.
-SCHAIN_PROBES := misalign listen latency offset slot_min
+SCHAIN_PROBES := misalign xfirst listen latency offset slot_min
 SCHAIN_PROBE_RUN_misalign := treset.1
+SCHAIN_PROBE_RUN_xfirst := xreset.1
 SCHAIN_PROBE_RUN_listen := far.1
 SCHAIN_PROBE_RUN_latency := far.1
 SCHAIN_PROBE_RUN_offset := smoke.1
 SCHAIN_PROBE_RUN_slot_min := far.1
 SCHAIN_PROBE_CATCH_misalign := frame .* (opens at a strobe that starts no group|strobes differ|span)
+SCHAIN_PROBE_CATCH_xfirst := strobes differ
 SCHAIN_PROBE_CATCH_listen := after frame [0-9]+ closed
 SCHAIN_PROBE_CATCH_latency := at or after the next strobe
 SCHAIN_PROBE_CATCH_offset := MISS target phase
