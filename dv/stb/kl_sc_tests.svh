@@ -1598,6 +1598,39 @@ function automatic int overlaps_met(kl_sc_table table_in, longint from_edge, int
   return met;
 endfunction
 
+// Waits for a fired strobe at the last slot of a run, the slot before a segment with FIRE clear,
+// whose step is then ready 16 edges later. Returns the strobe's edge.
+task automatic await_run_end(kl_sc_table table_in, output longint slot_edge);
+  int seen = strobes.size();
+  repeat (64) begin
+    longint edges[$];
+    longint stop_edge = longint'(edge_count) + longint'(plant_period);
+    while (longint'(edge_count) < stop_edge) begin
+      @(negedge clk);
+      if (strobes.size() != seen) break;
+    end
+    seen = strobes.size();
+    if (seen == 0 || !strobes[$].fire) continue;
+    slot_edge = strobes[$].edge_index;
+    accepted_rising(edges);
+    for (int index = edges.size() - 1; index > 0; index--) begin
+      longint period = edges[index] - edges[index-1];
+      if (edges[index] >= slot_edge) continue;
+      for (int segment = 0; segment + 1 < table_in.size(); segment++) begin
+        longint phase = table_in.segments[segment].start;
+        if (!table_in.segments[segment].fire || table_in.segments[segment+1].fire) continue;
+        while (table_in.segments[segment].step != 0 &&
+               phase + table_in.segments[segment].step < table_in.bound(segment)) begin
+          phase += table_in.segments[segment].step;
+        end
+        if (edges[index] + longint'(written.offset) + ((phase * period) >> 24) == slot_edge) return;
+      end
+      break;
+    end
+  end
+  $fatal(1, "no fired strobe at the end of a run by edge %0d", edge_count);
+endtask
+
 // Group completions over the slots of the segment after the one that started them: the slots
 // that come while the completion runs are skipped at their edges, and the later ones strobe
 task automatic test_completion_overlap();
@@ -1639,6 +1672,27 @@ task automatic test_completion_overlap();
     $display("kl_sc_tb: completion overlap at SLOT_MIN %0d, groups of %0d: %0d segments with slots skipped under a completion and later slots fired",
              slot_min, frame_shots, met);
     if (round < 2) total += met;
+
+    // The segment with FIRE clear after a run resolves at the edge at which mirror OK seen low
+    // enters Fault, then at the edge of a disable, and starts the completion there
+    if (round == 2) begin
+      for (int change = 0; change < 2; change++) begin
+        longint slot_edge;
+        await_run_end(table_in, slot_edge);
+        if (change == 0) begin
+          mirror.set_ok_at_edge(0, slot_edge + 14);
+          mirror.set_ok_at_edge(1, slot_edge + 20);
+        end else begin
+          aim_write(slot_edge + 16, SC_CTRL, ctrl_word(0));
+        end
+        run_for(longint'(frame_shots) * longint'(slot_min) + 2000, 0.02);
+        drain_log();
+        if (change == 0) fault_clear();
+        else enable_block();
+        expect_lock(setup.lock_periods + 3);
+        run_periods(1, 0.02);
+      end
+    end
   end
   if (total == 0) report_error("no completion met the slots of a segment that fired after it");
   drain_log();
