@@ -1811,7 +1811,12 @@ after that.
 
 A reset of ``kl_xcorr`` alone takes its strobe outputs low, so ``kl_top`` sees no shots for that time,
 and drives ``code_delay_o`` to 0, so the laser fires uncoded. ``kl_sched`` does not see it. Its emission
-windows still cover delay 0, so every pulse is still checked. A reset of ``kl_top`` alone does not reach
+windows still cover delay 0, so every pulse is still checked. ``kl_top`` counts a strobe lost inside a
+frame as a skip, so that frame still ends at its group's end. A lost first strobe of a group, however,
+lets the frame before it close by its listen timeout, and every later frame is then one strobe off its
+group. Software that resets ``kl_xcorr`` while strobes run therefore re-aligns as after a reset of
+``kl_sched``: it clears ``kl_sched``'s ``ENABLE`` and waits for the completion to run out, clears and
+sets ``kl_top``'s ``ENABLE``, and enables ``kl_sched`` again. A reset of ``kl_top`` alone does not reach
 ``kl_sched`` either, but ``kl_top``'s frame numbers start again at 0 while the groups go on, so software
 re-aligns them as above.
 
