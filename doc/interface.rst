@@ -1816,7 +1816,8 @@ frame as a skip, so that frame still ends at its group's end. A lost first strob
 lets the frame before it close by its listen timeout, and every later frame is then one strobe off its
 group. Software that resets ``kl_xcorr`` while strobes run therefore re-aligns as after a reset of
 ``kl_sched``: it clears ``kl_sched``'s ``ENABLE`` and waits for the completion to run out, clears and
-sets ``kl_top``'s ``ENABLE``, and enables ``kl_sched`` again. A reset of ``kl_top`` alone does not reach
+sets ``kl_top``'s ``ENABLE``, and enables ``kl_sched`` again. The first group after that is the first frame
+opened after that, and the numbers of both go up by one from there. A reset of ``kl_top`` alone does not reach
 ``kl_sched`` either, but ``kl_top``'s frame numbers start again at 0 while the groups go on, so software
 re-aligns them as above.
 
