@@ -3,8 +3,8 @@
 // that a countdown runs from the edge at which the step before it resolved: fetch the entries, form
 // the segment bound, put the slot phase and the bound through the multiplier, then compare. All of
 // it is done within the 16 edges after which the step is ready, and the step then resolves as a
-// FIRE-clear segment, a late or spacing skip, or a wait for the slot edge. There the slot is checked
-// again, and it strobes unless a group completion runs or a strobe came less than SLOT_MIN before.
+// FIRE-clear segment, a late or spacing skip, or a wait for the slot edge. There the slot is
+// checked again, and it strobes unless a group completion runs or a strobe came within SLOT_MIN.
 module kl_sc_walk
   import kl_sc_pkg::*;
 #(
@@ -295,8 +295,9 @@ module kl_sc_walk
     end
   end
 
-  // Spacing at the ready edge, one edge ahead: the slot edge less the last strobe, against SLOT_MIN.
-  // A completion strobe at the ready edge itself does not count here, the slot edge check sees it.
+  // Spacing at the ready edge, one edge ahead: the slot edge less the last strobe, against
+  // SLOT_MIN. A completion strobe at the ready edge itself does not count here, the slot edge check
+  // sees it.
   assign reach_plain = (GAP_W + 1)'(lead_q) + (GAP_W + 1)'(gap) + 1'b1;
   assign reach_after_strobe = (GAP_W + 1)'(lead_q) + 1'b1;
 
