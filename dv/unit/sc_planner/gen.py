@@ -152,6 +152,7 @@ class Planner:
         self.edge = 0
         self.shown = self.status()
         self.counts = Counter()
+        self.completion_skip = False
 
     def slot_edge_check(self, walk, edge, slot_min):
         """Second check of a waiting slot at its edge: None when it strobes, else the skip."""
@@ -161,6 +162,7 @@ class Planner:
             if walk.cleared_at is not None and walk.cleared_at < walk.index:
                 counts["edge_skip_after_clear"] += 1
             walk.held_back = True
+            self.completion_skip = True
             return "spacing"
         if self.last_strobe is not None and edge - self.last_strobe < slot_min:
             counts["edge_skip_spacing"] += 1
@@ -180,6 +182,7 @@ class Planner:
         """Apply one edge; return the expected line or None."""
         self.edge += 1
         edge = self.edge
+        self.completion_skip = False
         before = self.settings
         after = stim.cfg if stim.cfg is not None else before
         state = self.state
@@ -277,6 +280,8 @@ class Planner:
             group["denied"] += int(denied)
             group["filled"] += int(fill)
             if group["held"] == group["size"]:
+                if fill and self.completion_skip:
+                    self.counts["edge_skip_at_last_fill"] += 1
                 end = self.completion if self.completion is not None else END_FULL
                 push = (group["number"], group["period"], group["phase"], group["fired"],
                         group["denied"], group["filled"], end)
@@ -317,6 +322,8 @@ class Planner:
         counts["overflow"] += int(overflow)
         counts["clear"] += int(clear is not None)
         counts["read"] += int(read_data is not None)
+        if clear is not None and new_state != LOCKED:
+            counts["clear_at_leave"] += 1
         if slot is not None:
             counts["two_regions"] += slot_info[3]
             if new_state != LOCKED:
@@ -555,18 +562,20 @@ def far_table(rng, period):
     return fill_table([pack(near, 1, True, False, 0), pack(far, 2, True, True, 0)], rng)
 
 
-def handover_table(rng, period):
-    """Three slots, a segment with FIRE clear and then slots 1,500 edges apart to the period's
-    end. With SLOT_MIN 1,000 and groups of 8, the completion after the third slot strobes at about
-    5,200 to 9,200. The slots at 5,300, 6,800 and 8,300 wait and are skipped at their edges while
-    it runs, the one at 9,800 is skipped as too close to its last strobe, and those from 11,300 on
-    strobe."""
+def handover_table(rng, period, step):
+    """Slots at 2,000, 3,100 and 4,200 edges after the rise, a segment with FIRE clear and then
+    slots from 5,300 on, step edges apart, to the period's end. With SLOT_MIN 1,000 and groups of
+    8, the completion after the third slot strobes at 5,200 to 9,200 and the slots that come
+    while it runs wait and are skipped at their edges. A step of 1,500 puts a slot at 9,800, which
+    is skipped as too close to the last completion strobe, and a step of 1,300 one at 9,200, the
+    edge of that strobe. The slots after them strobe."""
     def phase(cycles):
-        return cycles_to_phase(cycles, period)
+        # The smallest phase whose edge is the given one, so that the edges are exact
+        return -(-cycles * PHASE_ONE // period)
     words = [
         pack(phase(2000), 30, True, False, phase(1100)),
         pack(phase(4500), 31, False, False, 0),
-        pack(phase(5300), 32, True, True, phase(1500)),
+        pack(phase(5300), 32, True, True, phase(step)),
     ]
     return fill_table(words, rng)
 
@@ -791,23 +800,44 @@ def build(seed):
     end = scene.run_periods([period] * 2)
     scene.pops(lock, end + 1000, 2000)
 
-    # A completion after a segment with FIRE clear overlaps the waiting slots of the next segment.
-    # They are skipped at their edges while it runs and the later slots of the same walk strobe.
-    scene.set_state(end + 7, OFF)
+    # A segment with FIRE clear resolving at the edge of a disable, with a group partly filled: the
+    # completion it starts ends with END 3
     period = 40000
-    edge = scene.write_bank(end + 20, handover_table(rng, period))
+    scene.set_state(end + 7, OFF)
+    edge = scene.write_bank(end + 10000, handover_table(rng, period, 1500))
     scene.swap(edge + 2)
     scene.configure(edge + 3, slot_min=1000, frame_shots=8, offset=0, landing=400)
-    scene.run_to(edge + 3)
-    assert scene.model.group is None and scene.model.completion is None
-    before = Counter(scene.model.counts)
     lock = scene.lock(edge + 10, [period] * 4)
-    end = scene.run_periods([period] * 3)
-    scene.pops(lock, end, 10000)
-    scene.run_to(lock + 12000)
+    end = scene.run_periods([period])
+    found, model = scene.ahead(lock, end, lambda model, line: model.walk is not None
+                               and not model.walk.waiting and not model.walk.fire
+                               and model.walk.ready == model.edge + 1)
+    assert model.group is not None and model.completion is None
+    scene.truncate(found)
+    scene.set_state(found + 1, OFF)
+    before = Counter(scene.model.counts)
+    scene.run_to(found + 20000)
     gained = scene.model.counts - before
-    for name in ("edge_skip_after_clear", "edge_skip_spacing", "slot_after_edge_skip"):
-        assert gained[name] > 0, f"handover case misses {name}"
+    assert gained["clear_at_leave"] == 1 and gained["end_3"] == 1, gained
+    end = found + 20000
+
+    # A completion after a segment with FIRE clear overlaps the waiting slots of the next segment.
+    # They are skipped at their edges while it runs and the later slots of the same walk strobe.
+    for step, cases in ((1500, ("edge_skip_spacing",)), (1300, ("edge_skip_at_last_fill",))):
+        scene.set_state(end + 7, OFF)
+        edge = scene.write_bank(end + 10000, handover_table(rng, period, step))
+        scene.swap(edge + 2)
+        scene.configure(edge + 3, slot_min=1000, frame_shots=8, offset=0, landing=400)
+        scene.run_to(edge + 3)
+        assert scene.model.group is None and scene.model.completion is None
+        before = Counter(scene.model.counts)
+        lock = scene.lock(edge + 10, [period] * 4)
+        end = scene.run_periods([period] * 3)
+        scene.pops(lock, end, 10000)
+        scene.run_to(lock + 12000)
+        gained = scene.model.counts - before
+        for name in ("edge_skip_after_clear", "slot_after_edge_skip") + cases:
+            assert gained[name] > 0, f"handover case with step {step} misses {name}"
 
     # The rest: random tables, periods and settings, with faults, disables and swaps
     for _ in range(6):
@@ -902,6 +932,7 @@ def main(argv=None):
               "overflow", "clear", "read", "two_regions", "slot_at_ready", "slot_at_leave",
               "end_0", "end_1", "end_2", "end_3", "swap", "pop_at_push", "edge_skip_completing",
               "edge_skip_after_clear", "edge_skip_spacing", "slot_after_edge_skip",
+              "edge_skip_at_last_fill", "clear_at_leave",
               "full_pop_push"]
     missing = [name for name in needed if counts[name] == 0]
     summary = ", ".join(f"{name} {counts[name]}" for name in sorted(counts))

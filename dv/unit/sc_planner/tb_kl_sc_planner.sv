@@ -461,9 +461,8 @@ module tb_kl_sc_planner;
     if (errors == 0) begin
       $display("tb_kl_sc_planner: PASS, %0d edges, %0d event lines matched, %0d multiplier vectors",
                finish, compared, mult_checked);
-      $display(
-          "tb_kl_sc_planner: %0d slots skipped at their edge during a completion, %0d too close to a strobe",
-          edge_skips_completing, edge_skips_spacing);
+      $display("tb_kl_sc_planner: %0d slot edge skips in a completion, %0d within SLOT_MIN",
+               edge_skips_completing, edge_skips_spacing);
     end else begin
       $display("tb_kl_sc_planner: FAIL, %0d mismatches", errors);
     end
