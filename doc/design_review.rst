@@ -207,3 +207,60 @@ and ``chain-NAME.SEED`` runs of the chained testbench, both checked against the 
      - The raw mean is taken over the 33 to 48 bins that hold raw times up to 2,048 ns plus the span,
        through a constant reciprocal per span, and only events below that raw time are sampled.
      - ``make xcorr-monitor-score`` (full-sun windows), model self-tests of the monitor
+
+Eye-safety shot scheduler
+-------------------------
+
+The scheduler's plan was reviewed the same way, by a reviewer who read the requirements, the whole plan
+and the specifications of the other two blocks. Tests named ``sched-NAME`` run the scheduler's own
+testbench and ``schain-NAME`` the chained testbench of all three blocks, each checked against the
+reference models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR1
+     - ``kl_top`` frames are ``SHOTS_PER_FRAME`` consecutive strobes. One energy skip moves every later
+       frame boundary by a position, and a record carries only its frame number, so software cannot
+       place it. At ``kl_top``'s shortest frame a 2 kHz mirror sweeps over a third of the field, while
+       a mirror slow enough for fine frames has tens of thousands of slots per period, too many for a
+       table of positions.
+     - high
+     - Slots are computed from a table of segments (start phase, step, region, fire bit). A denied
+       slot still gives its strobe with fire low. A run that ends mid-group is completed with fire-low
+       strobes. A frame log gives each group's number, period count, first phase and counts.
+     - ``schain-smoke`` and every chained run (each ``kl_top`` frame against the log entry of its
+       number, with denials, a turnaround and a fault mid-group), ``schain-target-frames``,
+       ``sched-completion``, ``sched-completion_overlap``
+   * - SR2
+     - Region cap 8 pulses and credit 8. Software writes cap 2, which takes effect at a rising edge
+       with the credit still 8, and the region fires 8 pulses before the next refill.
+     - high
+     - Every credit is clipped to its cap at every edge, so a new cap clips it at the edge at which it
+       takes effect.
+     - ``sched-cap_lower`` (cap lowered while Locked, inside the energy-bound check of the plant's
+       meter)
+   * - SR3
+     - ``SLOT_MIN`` of 768 cycles is 434 kHz. An event of shot *n* at 2,238 ns raw time or later
+       reaches ``kl_xcorr`` after strobe *n* + 1 (TDC latency 22 cycles), is de-hopped with the wrong
+       delay and counted in the wrong shot.
+     - high
+     - A floor of 834 cycles in hardware, and with coding on a software rule of the listen window
+       plus the span plus the TDC and correlator latencies.
+     - ``sched-slot_min_floor`` (``SLOT_MIN`` written below the floor), ``schain-far`` (far targets at
+       the largest delay with slots at ``SLOT_MIN``, every far echo in its own shot and frame)
+   * - SR4
+     - 2 kHz mirror, 1,024 ns span. Near the centre a region passes in about 828 cycles, and one slot's
+       landings spread over 341 cycles. A slot placed 100 cycles before a region edge lands in the next
+       region in 21% of shots, and that region may have spent its credit.
+     - high
+     - A slot whose landing window reaches the next segment of another region needs credit in both and
+       is charged to both.
+     - ``sched-region_edges`` (slots near region edges at a 1,024 ns span, checked by the plant's meter
+       at the true landing angle)
