@@ -344,9 +344,12 @@ summary:
 	  case $$(cat $$f 2>/dev/null) in PASS) cpass=$$((cpass+1));; *) cfail=$$((cfail+1));; esac; done; \
 	echo "chained runs: $$cpass passed, $$cfail failed"; test $$fail -eq 0 -a $$cfail -eq 0
 
-test: model-selftest unit top weather-score xcorr chain xcorr-ghost-score xcorr-monitor-score schain
+test: model-selftest unit top weather-score xcorr chain xcorr-ghost-score xcorr-monitor-score sched \
+      schain
 	@$(MAKE) -s summary
 	@$(MAKE) -s xcorr-summary
+	@$(MAKE) -s sched-summary
+	@$(MAKE) -s schain-summary
 
 clean:
 	rm -rf $(BUILD)
