@@ -594,6 +594,14 @@ mirror instead of the regions' caps. A run is ``make sched-NAME.SEED`` on seeds 
    * - Every case of the specification's list of requests that meet at one edge, and unmapped,
        read-only, partial-strobe and unaligned accesses
      - ``collisions``
+   * - Group completions whose strobes overlap the waiting slots of the next segment, slots skipped
+       at their own edge and later slots of the same walk that fire, a segment with FIRE clear
+       resolving at the edge of a fault and of a disable
+     - ``completion_overlap``
+   * - Requests at one edge that no other test meets: a push lost to a full log, a pop of an empty
+       log at a push, a swap request at the edge a pending swap lands, a table write at a walk's
+       start edge, causes gathered over two faults, a clear at the edge a counter saturates
+     - ``edge_meetings``
 
 The plan's targets are measured by the testbench from the plant's record, and a run fails when it
 misses one. Each has a make target that prints the figures of its runs.
@@ -619,3 +627,26 @@ misses one. Each has a make target that prints the figures of its runs.
 mislead the testbench, at least one for each target and for the energy bound, and fails unless each
 of them makes its run fail. ``make sched-plant`` checks the plant alone, including the meter against
 a brute-force count over every pair of edges.
+
+The chained testbench of all three blocks (``dv/schain``, ``make schain-NAME.SEED`` on seeds 1 and 2)
+runs ``kl_sched``, ``kl_xcorr`` and ``kl_top`` on one plant with coding on, and checks each block against
+its own model. It also checks every ``kl_top`` frame against the frame-log entry of its number (the
+frame's shots are the group's strobes, the fired, denied and filled counts agree with the laser's
+emissions, and no frame holds slots from both sides of a gap), every far echo in its own shot and
+frame, and the energy bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - feature, corner case or target
+     - tests and make target
+   * - A turnaround mid-group, caps that deny slots, a fault mid-group
+     - ``smoke``
+   * - Far targets at the largest delay with slots at ``SLOT_MIN`` (SR3)
+     - ``far``
+   * - A reset of each block alone in mid-traffic, each followed by an access at the first edge after
+       it, and the re-alignment of frames and groups that the specification gives software
+     - ``sreset``, ``xreset``, ``treset``
+   * - Throughput at ``SLOT_MIN``, phase accuracy at 2 kHz, frame alignment
+     - ``schain-target-throughput``, ``schain-target-phase``, ``schain-target-frames``
