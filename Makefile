@@ -259,7 +259,7 @@ endef
 chain-monitor.%:
 	$(call monitor_run,monitor.$*,$*,)
 
-# The pulsed sensor seen over 32 ns across the pixels instead of 8, outside make test
+# The pulsed sensor seen over 32 ns across the pixels instead of 16, outside make test
 chain-monitor-wide.%:
 	$(call monitor_run,monitor-wide.$*,$*,+interferer_spread=32)
 

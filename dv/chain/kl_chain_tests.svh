@@ -151,26 +151,70 @@ task automatic test_ghost();
   end
 endtask
 
-// Monitor windows: every other window holds a pulsed sensor locked to our slots over an ordinary
-// scene. The others hold no other sensor, and of every eight of them three hold hard targets up to
-// the lane's full rate, two fog, two rain and one full sun.
-localparam int MonitorKinds[8] = '{1, 1, 1, 3, 3, 5, 5, 7};
-real interferer_spread = 8.0;
+// Monitor windows. Even windows hold a pulsed sensor locked to our slots, over an ordinary scene,
+// a wall or the cover-glass return. Odd windows hold no other sensor, and of every ten of them three
+// hold hard targets up to the lane's full rate, two fog, two rain, one full sun, one a wall and one
+// the cover-glass return.
+typedef enum int {
+  MONITOR_TARGETS,
+  MONITOR_FOG,
+  MONITOR_RAIN,
+  MONITOR_SUN,
+  MONITOR_WALL,
+  MONITOR_GLASS
+} monitor_kind_e;
+
+localparam monitor_kind_e MonitorClean[10] = '{
+    MONITOR_TARGETS,
+    MONITOR_TARGETS,
+    MONITOR_TARGETS,
+    MONITOR_FOG,
+    MONITOR_FOG,
+    MONITOR_RAIN,
+    MONITOR_RAIN,
+    MONITOR_SUN,
+    MONITOR_WALL,
+    MONITOR_GLASS
+};
+localparam monitor_kind_e MonitorInterfered[3] = '{MONITOR_TARGETS, MONITOR_WALL, MONITOR_GLASS};
+localparam string MonitorNames[6] = '{"targets", "fog", "rain", "sun", "wall", "glass"};
+
+// A wall or the cover glass is detected in every shot and lane. At 5 photons a pixel misses
+// 0.7% of its shots, and 16 is the brightest hard target of these scenes.
+localparam real BrightLow = 5.0;
+localparam real BrightHigh = 16.0;
+
+// Pixels of one wall lie within this many ns of each other, and the cover glass returns at a
+// round trip of one to five ns
+localparam real WallDepth = 2.0;
+localparam real GlassLow = 1.0;
+localparam real GlassHigh = 5.0;
+
+// Width in ns of the raw times at which the pixels see the pulsed sensor
+real interferer_spread = 16.0;
 
 function automatic kl_coded_scene monitor_scene(int window);
   kl_coded_scene scene = new();
-  int kind = (window % 2 == 0) ? 0 : MonitorKinds[(window / 2) % 8];
+  bit interfered = (window % 2 == 0);
+  monitor_kind_e kind = interfered ? MonitorInterfered[(window / 2) % 3] :
+      MonitorClean[(window / 2) % 10];
+  real wall_ns = rng.range(40.0, 2000.0);
+  real glass_ns = rng.range(GlassLow, GlassHigh);
+  real bright = log_uniform(BrightLow, BrightHigh);
   scene.fog_start  = rng.range(2.0, 30.0);
   scene.fog_length = rng.range(8.0, 60.0);
   for (int pixel = 0; pixel < LANES; pixel++) begin
-    int targets = 1 + rng.below(3);
-    scene.sun_rate[pixel] = (kind == 7) ? FullSun : rng.range(0.001, 0.02);
+    int targets = (kind == MONITOR_WALL) ? 0 : 1 + rng.below(3);
+    scene.sun_rate[pixel] = (kind == MONITOR_SUN) ? FullSun : rng.range(0.001, 0.02);
     for (int target = 0; target < targets; target++) begin
-      real amplitude = (kind == 1) ? log_uniform(0.5, 16.0) : log_uniform(0.3, 6.0);
+      real amplitude = (kind == MONITOR_TARGETS && !interfered) ? log_uniform(0.5, 16.0) :
+          log_uniform(0.3, 6.0);
       scene.add_hard(pixel, rng.range(40.0, 2000.0), amplitude);
     end
-    if (kind == 3) scene.fog_amplitude[pixel] = rng.range(1.0, 10.0);
-    if (kind == 5) begin
+    if (kind == MONITOR_WALL) scene.add_hard(pixel, wall_ns + rng.range(0.0, WallDepth), bright);
+    if (kind == MONITOR_GLASS) scene.add_hard(pixel, glass_ns, bright);
+    if (kind == MONITOR_FOG) scene.fog_amplitude[pixel] = rng.range(1.0, 10.0);
+    if (kind == MONITOR_RAIN) begin
       repeat (1 + rng.below(3)) begin
         int first = rng.below(FrameShots - 8);
         scene.add_raindrop(pixel, rng.range(20.0, 300.0), rng.range(1.0, 5.0), first,
@@ -178,21 +222,26 @@ function automatic kl_coded_scene monitor_scene(int window);
       end
     end
   end
-  if (kind % 2 == 0) begin
+  if (interfered) begin
     kl_interferer other = new(rng, INTERFERER_PULSED);
     real offset = rng.range(64.0, real'(BINS));
     other.coded = 0;
     foreach (other.photons[pixel]) begin
       other.photons[pixel] = 1.0;
-      other.offset_ns[pixel] = offset + rng.range(-interferer_spread, interferer_spread);
+      other.offset_ns[pixel] = offset + interferer_spread * rng.range(-0.5, 0.5);
     end
     scene.interferers.push_back(other);
   end
+
+  // The score reads each window's class from this line
+  $fwrite(scene_fd, "window %0d %s%s\n", next_frame, MonitorNames[kind],
+          interfered ? "+interferer" : "");
   return scene;
 endfunction
 
 // Monitor latches read after each window, which ends at the first strobe of the next one.
-// +interferer_spread sets how far apart in ns the pixels see the pulsed sensor (8 by default).
+// +interferer_spread sets the width in ns of the raw times at which the pixels see the pulsed
+// sensor (16 by default).
 task automatic test_monitor();
   int windows = 48;
   void'($value$plusargs("interferer_spread=%f", interferer_spread));
