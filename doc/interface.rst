@@ -892,9 +892,8 @@ Ports
 
 Every output is a register, except ``prdata_o``, which is selected from registers by the address
 registered at the setup phase, so it holds no path from an input. The block is written for 16 lanes and
-a 256-entry table. The RTL has
-parameters for the lane count and the table depth so that proofs can run small, and only the defaults
-are shipped.
+a 256-entry table. The RTL has parameters for the lane count, the table depth and the monitor's bin
+count so that proofs can run small, and only the defaults are shipped.
 
 Connection and system settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -980,43 +979,111 @@ of a lane without a valid event are 0.
 Interference monitor
 ~~~~~~~~~~~~~~~~~~~~
 
-The monitor keeps two coarse histograms of 64 bins over a window of ``MON_CFG.WINDOW`` shots: one of
-raw time in bins of 64 ns (bin = T[14:9]) and one of de-hopped time in bins of 32 ns (bin = (T - 8D)[13:8]).
-It takes at most one sample per cycle. The lanes that can give one are those whose event is forwarded
-with no parity error and whose raw time is below 2,048 ns plus the span (T < 8 (2,048 + 2^SPAN)). Among
-them the monitor takes the first at or after a round-robin pointer, in the order pointer, pointer + 1,
-and so on modulo 16, and then sets the pointer to that lane plus one. The pointer starts at 0 after
-reset and only moves when a sample is taken, and samples are only taken while a window is open. A sample
-always counts in the raw histogram, and in the de-hopped one only when its de-hopped time is below
-2,048 ns. Bins saturate at 65,535 and the totals at 2^24 - 1.
+Our own echoes hop with the code in raw time, while a pulsed source that is not coded with our
+sequence comes back at the same raw time in every shot. The monitor splits the shots of a window into
+two sets by their delay and keeps one raw-time histogram per set. An echo of ours lands in different
+bins in the two sets, while an uncoded source lands in the same bin in both, so the smaller of the two
+counts of a bin stands out only for the uncoded source. The monitor only watches: it never changes
+the event stream, and it needs a span of at least 256 ns to tell the two apart.
 
-The monitor works on the events and strobes sampled at edge *s* at edge *s* + 2, and reads ``CTRL`` and
-``MON_CFG`` as they stand before that edge. A window opens at a strobe while ``MON_EN`` is 1 and none is
-open, with its length taken from ``WINDOW`` then (0 acts as 1). The strobe that opens a window is its
-first shot. The strobe that would be shot ``WINDOW`` + 1 ends the window and opens the next, and its own
-events belong to the new window. Clearing ``MON_EN`` abandons an open window with no result, while a
-window that has already ended is still latched four edges later. A new window
-starts with both histograms, totals and peaks at zero.
+The monitor works on the events and the strobe sampled at edge *s* at edge *s* + 2, its monitor edge,
+and reads ``CTRL`` and ``MON_CFG`` as they stand before that edge. SPAN below is min(``CTRL.SPAN``, 10).
 
-Each histogram keeps its peak as it fills: when a sample raises a bin to a count above the peak, the
-peak takes that count and that bin. The peak bin is therefore the first bin to reach the final maximum.
-At the end of the window, with RECIP = 1,985, 1,985, 1,985, 1,985, 1,985, 1,985, 1,985, 1,927, 1,820,
-1,638 and 1,365 for SPAN 0 to 10 (65,536 over 33, 34, 36, 40 and 48 raw bins, the bins that hold raw
-times up to 2,048 ns plus the span):
+**Shot sets.** A shot is in set B when bit SPAN - 1 of its delay is 1, and in set A otherwise. SPAN here
+is the setting as it stands before the strobe's own edge *s*, which is the setting that masked the
+delay, so the set is the top bit of the delay within the span. At a 256 ns span, set A fired 0 to
+127 ns after the strobe and set B 128 to 255 ns. With SPAN 0, or with coding off (delay 0), every shot
+is in set A. An event belongs to the shot whose delay de-hops it, the latest strobe at an edge no later
+than its own, so an event in the cycle of a strobe belongs to the new shot and to its set.
 
-    RAW_MEAN = (RAW_TOTAL x RECIP[SPAN]) >> 16, DEHOP_MEAN = DEHOP_TOTAL >> 6
+**Bins.** A bin holds 16 ns of raw time: bin = T >> 7, with T the 15-bit timestamp at ``kl_xcorr``'s
+input, before de-hopping. The bins that can hold our events are 0 to NBINS - 1, with NBINS = 128 +
+ceil(2^SPAN / 16):
 
-    RAW_EXCESS = max(RAW_PEAK - RAW_MEAN, 0), DEHOP_EXCESS = max(DEHOP_PEAK - DEHOP_MEAN, 0)
+.. list-table::
+   :header-rows: 1
 
-    FLAG = RAW_EXCESS > MIN and 16 x RAW_EXCESS > RATIO x DEHOP_EXCESS
+   * - SPAN
+     - 0 to 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+   * - NBINS
+     - 129
+     - 130
+     - 132
+     - 136
+     - 144
+     - 160
+     - 192
+   * - RECIP
+     - 1,040,448
+     - 1,032,445
+     - 1,016,801
+     - 986,896
+     - 932,068
+     - 838,861
+     - 699,051
 
-SPAN, ``RATIO`` (UQ4.4) and ``MIN`` are taken as they stand at the window's end, at edge *s* + 2 for a
-strobe sampled at edge *s*. The raw mean is taken over the bins that can hold events, not over all 64,
-because in sunlight the bins beyond 2,048 ns plus the span stay empty and a mean over 64 bins would read
-every sunlit bin as a peak. The peaks, their bins, both totals, both excesses and the flag are latched at
-edge *s* + 6, where ``MON_COUNT`` counts the window and ``IRQ_STATUS.WINDOW`` is set, together with
-``IRQ_STATUS.INTERFERENCE`` and the flagged count when FLAG is 1. The monitor never changes the event
-stream.
+An event counts when it is valid at the input, a window is open just after its monitor edge (see
+Windows), and its bin is below NBINS, with SPAN as it stands before that edge. It counts in that
+window. Events with a parity error and early events count like any other, because the monitor watches
+photons, not the forwarded stream. Every lane counts, so up to 16 events count in one cycle, in one bin
+or in several.
+
+**Histograms.** Each set has 192 bin counters of 12 bits, A[b] and B[b]. A counted event adds one to
+the counter of its bin in its shot's set. The events of one cycle all belong to one shot, and when
+several of them fall into one bin the counter takes their sum at once, saturating at 4,095. All 16
+lanes in one bin add 16. Each set also keeps TOTAL, the number of events counted in it (24 bits,
+saturating at 16,777,215), and SHOTS, the number of its shots in the window (8 bits). TOTAL counts
+every counted event, those that land in a saturated bin included, so TOTAL_A is exactly the number of
+counted events of the window's set-A shots unless it saturates.
+
+**Windows.** A window opens at a strobe whose monitor edge sees ``MON_EN`` at 1 and no window open. Its
+length W is ``WINDOW`` as it stands then, with 0 acting as 1, and the opening strobe is its first shot.
+The next W - 1 strobes are shots of the window. The strobe after them, shot W + 1, ends the window and
+opens the next one as its first shot, so the events sampled at that strobe's edge count in the new
+window, and those sampled one edge earlier count in the old one. A new window starts with every bin
+counter, both totals and both shot counts at zero, and the opening strobe counts in its own set's
+SHOTS. With ``MON_EN`` at 0 before a monitor edge, nothing counts at that edge and no window is open
+after it, so clearing ``MON_EN`` abandons an open window with no result. A window that has already
+ended is reported even if ``MON_EN`` is cleared before its results are latched.
+
+**Result.** For a window ended by the strobe sampled at edge *s*, SPAN, ``K`` and ``MIN`` are taken as
+they stand before edge *s* + 2. With M[b] = min(A[b], B[b]):
+
+* PEAK is the largest M[b] over b = 0 to NBINS - 1, and BIN is the lowest b with M[b] = PEAK (0 when
+  every M[b] is 0).
+* SUM is the sum of M[b] over b = 0 to NBINS - 1, and MEAN = (SUM x RECIP[SPAN]) >> 27, with RECIP from
+  the table above (RECIP = ceil(2^27 / NBINS)). This equals floor(SUM / NBINS) for every SUM up to
+  192 x 4,095, so MEAN is at most 4,095.
+* EXCESS = PEAK - MEAN when PEAK > MEAN, and 0 otherwise.
+* UNDECIDED is 1 when 4 x min(SHOTS_A, SHOTS_B) < W, that is, when either set holds fewer than a
+  quarter of the window's shots.
+* FLAG is 1 when UNDECIDED is 0, EXCESS > ``MIN`` and 256 x EXCESS^2 > k^2 x MEAN, with k the value of
+  the 8-bit ``K`` field. ``K`` is UQ4.4 (K = k / 16), so the last test is EXCESS > K x sqrt(MEAN),
+  compared squared so that no root is taken.
+
+Bins from NBINS to 191 take no part, even when they hold counts because SPAN was lowered during the
+window. The square-root term keeps full sun, whose bins hold several hundred counts in each set, from
+flagging on its Poisson noise, and ``MIN`` keeps a dark scene from flagging on the shared bin of a bright
+echo of ours, where both sets hold part of the echo. A window whose table puts nearly all delays in one
+half of the span cannot be judged, and with coding off every window is undecided.
+
+PEAK, BIN, MEAN, EXCESS, both totals, both shot counts, FLAG and UNDECIDED are latched at edge *s* +
+13. At that edge ``MON_COUNT`` counts the window and ``IRQ_STATUS.WINDOW`` is set, together with
+``IRQ_STATUS.INTERFERENCE`` and the flagged count when FLAG is 1, and ``IRQ_STATUS.UNDECIDED`` when
+UNDECIDED is 1. Every window that ends is latched 13 edges after the edge of its ending strobe, also
+when windows end at consecutive strobes, so the latches always show the most recent window.
+
+For example, take a window of 64 shots at a 256 ns span with 40 shots in set A and 24 in set B, K =
+4.0 (k = 64) and ``MIN`` = 96. 4 x 24 = 96 is not below 64, so the window is decided. Say the minima
+are 2 in 143 of the 144 bins and 180 in bin 37, where an uncoded source sits. Then PEAK = 180, BIN =
+37, SUM = 466, MEAN = (466 x 932,068) >> 27 = 3, EXCESS = 177, and 177 > 96 and 256 x 177^2 =
+8,020,224 > 64^2 x 3 = 12,288, so FLAG is 1.
 
 Registers
 ~~~~~~~~~
@@ -1058,23 +1125,23 @@ every edge after which IRQ_STATUS AND IRQ_ENABLE is not zero.
      - RO
      - 0
      - [7:0] INDEX. [17:8] NEXT_DELAY, the value on ``code_delay_o``. [20] WINDOW_OPEN, as the monitor
-       sees it (from edge *s* + 2). [21] FLAG of the last window, from edge *s* + 6
+       sees it (from edge *s* + 2). [21] FLAG and [22] UNDECIDED of the last window, from edge *s* + 13
    * - 0x008
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] INTERFERENCE. [1] WINDOW, a window ended. [2] SATURATION. [3] EARLY. A set and a clear of one
-       bit at the same edge leave it set
+     - [0] INTERFERENCE. [1] WINDOW, a window ended. [2] SATURATION. [3] EARLY. [4] UNDECIDED. A set and
+       a clear of one bit at the same edge leave it set
    * - 0x00C
      - IRQ_ENABLE
      - RW
      - 0
-     - [3:0]
+     - [4:0]
    * - 0x010
      - MON_CFG
      - RW
-     - 0x00202040
-     - [7:0] WINDOW, shots (64). [15:8] RATIO, UQ4.4 (2.0). [31:16] MIN, samples (32)
+     - 0x00604040
+     - [7:0] WINDOW, shots (64). [15:8] K, UQ4.4 (4.0). [27:16] MIN, counts (96)
    * - 0x014
      - SHOT_COUNT
      - RO
@@ -1086,30 +1153,30 @@ every edge after which IRQ_STATUS AND IRQ_ENABLE is not zero.
      - 0
      - [15:0] windows ended. [31:16] windows flagged
    * - 0x020
-     - MON_RAW
+     - MON_PEAK
      - RO
      - 0
-     - [15:0] RAW_PEAK. [21:16] its bin
+     - [11:0] PEAK. [23:16] BIN
    * - 0x024
-     - MON_DEHOP
+     - MON_MEAN
      - RO
      - 0
-     - [15:0] DEHOP_PEAK. [21:16] its bin
+     - [11:0] MEAN. [27:16] EXCESS
    * - 0x028
-     - MON_RAW_TOTAL
+     - MON_TOTAL_A
      - RO
      - 0
-     - [23:0] samples in the raw histogram
+     - [23:0] TOTAL_A, events counted in set A
    * - 0x02C
-     - MON_DEHOP_TOTAL
+     - MON_TOTAL_B
      - RO
      - 0
-     - [23:0] samples in the de-hopped histogram
+     - [23:0] TOTAL_B, events counted in set B
    * - 0x030
-     - MON_EXCESS
+     - MON_SHOTS
      - RO
      - 0
-     - [15:0] RAW_EXCESS. [31:16] DEHOP_EXCESS
+     - [7:0] SHOTS_A. [23:16] SHOTS_B
    * - 0x100 + 4 l
      - FWD_COUNT[l]
      - RO
@@ -1130,16 +1197,18 @@ Reset
 ~~~~~
 
 ``kl_xcorr`` and ``kl_top`` are reset separately. At every edge at which ``kl_xcorr``'s ``rst_n`` is low,
-all of its state is cleared: the registers and the code table, the index, the shot delay, the monitor and
-the lane pipelines. During reset every output is low, ``code_delay_o`` included, the inputs are ignored
+all of its state is cleared: the registers and the code table, the index, the shot delay, the lane
+pipelines and the monitor, which then has no window open and whose latches read 0. During reset every output is low, ``code_delay_o`` included, the inputs are ignored
 and ``pready_o`` stays low. Inputs are taken from the first edge *r* at which ``rst_n`` is high. An APB
 access whose setup phase is at edge *r* completes at edge *r* + 1 with no wait state, while an access
 phase that was already under way when reset ended completes at edge *r* + 1 instead of *r*, as at
 ``kl_top``. An event or strobe sampled at edge *s* is lost, and counted nowhere, when ``rst_n`` is low at
 edge *s* + 1 or *s* + 2.
 
-While ``kl_xcorr`` is in reset, ``kl_top`` sees no events and no strobes, so an open frame closes by its
-listen timeout, and the laser fires with delay 0. A reset of ``kl_top`` alone does not affect
+While ``kl_xcorr`` is in reset, ``kl_top`` sees no events and no strobes, and the laser fires with
+delay 0. ``kl_top`` treats this like any pause of the strobes: an open frame whose span has reached
+``SHOTS_PER_FRAME`` closes by its listen timeout, and any other open frame stays open until strobes
+resume or software clears ``kl_top``'s ``CTRL.ENABLE``, which closes it with the short flag. A reset of ``kl_top`` alone does not affect
 ``kl_xcorr``: events and strobes keep flowing and ``kl_top`` ignores them until its own reset ends.
 
 Where requests meet at kl_xcorr
@@ -1161,11 +1230,25 @@ Where requests meet at kl_xcorr
    * - strobe and ``SEQ_CLEAR`` at one edge
      - the index is 0 after the edge
    * - window end and a register read in one cycle
-     - a read that ends at edge *s* + 6 or earlier returns the previous window's latches
-   * - every lane valid at a monitor sample
-     - one sample, from the first lane at or after the pointer
+     - a read that ends at edge *s* + 13 or earlier returns the previous window's latches
+   * - window end and events at the same edge
+     - the events of the ending strobe's edge count in the new window, those of the edge before in the
+       old one, and none is lost or counted twice
+   * - windows ending at consecutive strobes, even at consecutive edges
+     - each is latched 13 edges after its ending strobe, in order
+   * - all 16 lanes in one bin at one edge
+     - the bin counter adds 16, saturating at 4,095, and the set's TOTAL adds 16
+   * - an event into a bin at 4,095
+     - the bin stays at 4,095 and TOTAL still counts the event
    * - ``MON_CFG`` written during a window
-     - ``WINDOW`` applies from the next window, ``RATIO`` and ``MIN`` at the end of this one
+     - ``WINDOW`` applies from the next window, ``K`` and ``MIN`` as they stand before the monitor edge
+       of the ending strobe
+   * - ``CTRL.SPAN`` written during a window
+     - each shot's set follows SPAN before its strobe's edge, each event's bin limit SPAN before its
+       monitor edge, and NBINS and RECIP of the result SPAN before the monitor edge of the ending strobe
+   * - ``MON_EN`` cleared and a window end
+     - a window is abandoned when ``MON_EN`` is 0 before its ending strobe's monitor edge, and a window
+       that has ended is latched whatever ``MON_EN`` does after
    * - W1C and a new interrupt event at one edge
      - the bit stays set
    * - ``STAT_CLEAR`` and a counter increment at one edge

@@ -233,11 +233,11 @@
 #define KL_XC_MON_CFG_OFFSET          0x010u
 #define KL_XC_SHOT_COUNT_OFFSET       0x014u
 #define KL_XC_MON_COUNT_OFFSET        0x018u
-#define KL_XC_MON_RAW_OFFSET          0x020u
-#define KL_XC_MON_DEHOP_OFFSET        0x024u
-#define KL_XC_MON_RAW_TOTAL_OFFSET    0x028u
-#define KL_XC_MON_DEHOP_TOTAL_OFFSET  0x02Cu
-#define KL_XC_MON_EXCESS_OFFSET       0x030u
+#define KL_XC_MON_PEAK_OFFSET         0x020u
+#define KL_XC_MON_MEAN_OFFSET         0x024u
+#define KL_XC_MON_TOTAL_A_OFFSET      0x028u
+#define KL_XC_MON_TOTAL_B_OFFSET      0x02Cu
+#define KL_XC_MON_SHOTS_OFFSET        0x030u
 
 /* Lane counters, lane 0 to 15, and code table entries, 0 to 255 */
 #define KL_XC_LANES                   16u
@@ -259,14 +259,14 @@
 #define KL_XC_STATUS_RESET            0x00000000u
 #define KL_XC_IRQ_STATUS_RESET        0x00000000u
 #define KL_XC_IRQ_ENABLE_RESET        0x00000000u
-#define KL_XC_MON_CFG_RESET           0x00202040u
+#define KL_XC_MON_CFG_RESET           0x00604040u
 #define KL_XC_SHOT_COUNT_RESET        0x00000000u
 #define KL_XC_MON_COUNT_RESET         0x00000000u
-#define KL_XC_MON_RAW_RESET           0x00000000u
-#define KL_XC_MON_DEHOP_RESET         0x00000000u
-#define KL_XC_MON_RAW_TOTAL_RESET     0x00000000u
-#define KL_XC_MON_DEHOP_TOTAL_RESET   0x00000000u
-#define KL_XC_MON_EXCESS_RESET        0x00000000u
+#define KL_XC_MON_PEAK_RESET          0x00000000u
+#define KL_XC_MON_MEAN_RESET          0x00000000u
+#define KL_XC_MON_TOTAL_A_RESET       0x00000000u
+#define KL_XC_MON_TOTAL_B_RESET       0x00000000u
+#define KL_XC_MON_SHOTS_RESET         0x00000000u
 #define KL_XC_FWD_RESET               0x00000000u
 #define KL_XC_EARLY_RESET             0x00000000u
 #define KL_XC_TABLE_RESET             0x00000000u
@@ -293,6 +293,8 @@
 #define KL_XC_STATUS_WINDOW_OPEN_MASK   0x00100000u
 #define KL_XC_STATUS_FLAG_SHIFT         21u
 #define KL_XC_STATUS_FLAG_MASK          0x00200000u
+#define KL_XC_STATUS_UNDECIDED_SHIFT    22u
+#define KL_XC_STATUS_UNDECIDED_MASK     0x00400000u
 
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define KL_XC_IRQ_INTERFERENCE_SHIFT  0u
@@ -303,15 +305,17 @@
 #define KL_XC_IRQ_SATURATION_MASK     0x00000004u
 #define KL_XC_IRQ_EARLY_SHIFT         3u
 #define KL_XC_IRQ_EARLY_MASK          0x00000008u
-#define KL_XC_IRQ_ALL_MASK            0x0000000Fu
+#define KL_XC_IRQ_UNDECIDED_SHIFT     4u
+#define KL_XC_IRQ_UNDECIDED_MASK      0x00000010u
+#define KL_XC_IRQ_ALL_MASK            0x0000001Fu
 
-/* MON_CFG: WINDOW in shots (0 acts as 1), RATIO in UQ4.4, MIN in samples */
+/* MON_CFG: WINDOW in shots (0 acts as 1), K in UQ4.4, MIN in counts */
 #define KL_XC_MON_CFG_WINDOW_SHIFT    0u
 #define KL_XC_MON_CFG_WINDOW_MASK     0x000000FFu
-#define KL_XC_MON_CFG_RATIO_SHIFT     8u
-#define KL_XC_MON_CFG_RATIO_MASK      0x0000FF00u
+#define KL_XC_MON_CFG_K_SHIFT         8u
+#define KL_XC_MON_CFG_K_MASK          0x0000FF00u
 #define KL_XC_MON_CFG_MIN_SHIFT       16u
-#define KL_XC_MON_CFG_MIN_MASK        0xFFFF0000u
+#define KL_XC_MON_CFG_MIN_MASK        0x0FFF0000u
 
 /* SHOT_COUNT, both halves of MON_COUNT, FWD and EARLY saturate at KL_XC_COUNT_MAX */
 #define KL_XC_COUNT_SHIFT             0u
@@ -322,22 +326,29 @@
 #define KL_XC_MON_COUNT_FLAGGED_SHIFT 16u
 #define KL_XC_MON_COUNT_FLAGGED_MASK  0xFFFF0000u
 
-/* MON_RAW and MON_DEHOP: peak count of the last window and its bin */
+/* MON_PEAK: largest per-bin minimum of the two shot sets in the last window, and its bin */
 #define KL_XC_MON_PEAK_SHIFT          0u
-#define KL_XC_MON_PEAK_MASK           0x0000FFFFu
+#define KL_XC_MON_PEAK_MASK           0x00000FFFu
 #define KL_XC_MON_PEAK_BIN_SHIFT      16u
-#define KL_XC_MON_PEAK_BIN_MASK       0x003F0000u
+#define KL_XC_MON_PEAK_BIN_MASK       0x00FF0000u
+#define KL_XC_MON_BINS                192u
 
-/* MON_RAW_TOTAL and MON_DEHOP_TOTAL saturate at KL_XC_MON_TOTAL_MAX */
+/* MON_MEAN: mean of the per-bin minima and the peak's excess over it */
+#define KL_XC_MON_MEAN_SHIFT          0u
+#define KL_XC_MON_MEAN_MASK           0x00000FFFu
+#define KL_XC_MON_EXCESS_SHIFT        16u
+#define KL_XC_MON_EXCESS_MASK         0x0FFF0000u
+
+/* MON_TOTAL_A and MON_TOTAL_B saturate at KL_XC_MON_TOTAL_MAX */
 #define KL_XC_MON_TOTAL_SHIFT         0u
 #define KL_XC_MON_TOTAL_MASK          0x00FFFFFFu
 #define KL_XC_MON_TOTAL_MAX           0x00FFFFFFu
 
-/* MON_EXCESS */
-#define KL_XC_MON_EXCESS_RAW_SHIFT    0u
-#define KL_XC_MON_EXCESS_RAW_MASK     0x0000FFFFu
-#define KL_XC_MON_EXCESS_DEHOP_SHIFT  16u
-#define KL_XC_MON_EXCESS_DEHOP_MASK   0xFFFF0000u
+/* MON_SHOTS: shots of each set in the last window */
+#define KL_XC_MON_SHOTS_A_SHIFT       0u
+#define KL_XC_MON_SHOTS_A_MASK        0x000000FFu
+#define KL_XC_MON_SHOTS_B_SHIFT       16u
+#define KL_XC_MON_SHOTS_B_MASK        0x00FF0000u
 
 /* CODE_TABLE entry: delay in ns */
 #define KL_XC_TABLE_DELAY_SHIFT       0u
