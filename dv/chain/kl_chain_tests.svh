@@ -58,20 +58,22 @@ task automatic test_smoke();
   end
 endtask
 
-// The correlator reset alone in the middle of a frame, while the laser goes on firing
+// The correlator reset alone in the middle of a frame, while the laser goes on firing, first for a
+// few edges and then across strobes
 task automatic test_xreset();
   longint unsigned first_edge;
   int shot = 20 + rng.below(30);
   random_code_table();
   chain_start(1, 1);
   first_edge = next_shot_edge;
-  repeat (3) begin
+  repeat (8) begin
     kl_coded_scene scene = target_scene();
     scene.interferers.push_back(make_interferer(INTERFERER_PULSED, 1.0, 1.0));
     plan_frame(scene);
   end
   wait_edge(shot_edge(first_edge, FrameShots + shot) + 64'(100 + rng.below(600)));
   reset_xcorr(2 + rng.below(6), 1, 1);
+  xreset_long_holds(first_edge);
 endtask
 
 // The core reset alone in the middle of a frame; the correlator keeps its sequence
