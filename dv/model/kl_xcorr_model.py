@@ -18,13 +18,16 @@ LATENCY = 3
 CNT_MAX = 0xFFFF
 LISTEN_NS = 2048
 
-# Monitor
-MON_BINS = 64
-BIN_MAX = 0xFFFF
+# Monitor: two shot sets, 16 ns raw bins
+MON_BINS = 192
+BIN_SHIFT = 7
+BIN_MAX = 4095
 TOTAL_MAX = (1 << 24) - 1
-MON_LATCH = 6
-MON_CFG_RESET = 0x00202040
-RECIP = [1985] * 7 + [1927, 1820, 1638, 1365]
+MON_LATCH = 13
+MON_CFG_RESET = 0x00604040
+MON_CFG_MASK = 0x0FFFFFFF
+RECIP_SHIFT = 27
+RECIP = [1040448] * 5 + [1032445, 1016801, 986896, 932068, 838861, 699051]
 
 # Registers
 REG_CTRL = 0x000
@@ -34,11 +37,11 @@ REG_IRQ_ENABLE = 0x00C
 REG_MON_CFG = 0x010
 REG_SHOT_COUNT = 0x014
 REG_MON_COUNT = 0x018
-REG_MON_RAW = 0x020
-REG_MON_DEHOP = 0x024
-REG_MON_RAW_TOTAL = 0x028
-REG_MON_DEHOP_TOTAL = 0x02C
-REG_MON_EXCESS = 0x030
+REG_MON_PEAK = 0x020
+REG_MON_MEAN = 0x024
+REG_MON_TOTAL_A = 0x028
+REG_MON_TOTAL_B = 0x02C
+REG_MON_SHOTS = 0x030
 REG_FWD_BASE = 0x100
 REG_EARLY_BASE = 0x140
 REG_TABLE_BASE = 0x400
@@ -52,7 +55,8 @@ IRQ_INTERFERENCE = 1 << 0
 IRQ_WINDOW = 1 << 1
 IRQ_SATURATION = 1 << 2
 IRQ_EARLY = 1 << 3
-IRQ_MASK = 0xF
+IRQ_UNDECIDED = 1 << 4
+IRQ_MASK = 0x1F
 
 # kl_top's own line kinds, copied into a derived kl_top scene
 TOP_KINDS = ("build", "seed", "test", "reset", "apb", "read", "settled", "object", "end")
@@ -80,19 +84,37 @@ def dehop(time, parity, delay):
     return "fwd", out, popcount(out) & 1
 
 
-def raw_limit(span):
-    """Raw times below this can give a monitor sample."""
-    return (LISTEN_NS + (1 << span_clamp(span))) << DELAY_SHIFT
+def mon_bins(span):
+    """NBINS: the raw bins that can hold our events, 2,048 ns plus the span in 16 ns bins."""
+    return 128 + -(-(1 << span_clamp(span)) // 16)
 
 
-def window_result(raw_peak, dehop_peak, raw_total, dehop_total, span, ratio, minimum):
-    """(raw_excess, dehop_excess, flag) at a window's end."""
-    raw_mean = (raw_total * RECIP[span_clamp(span)]) >> 16
-    dehop_mean = dehop_total >> 6
-    raw_excess = max(raw_peak - raw_mean, 0)
-    dehop_excess = max(dehop_peak - dehop_mean, 0)
-    flag = int(raw_excess > minimum and 16 * raw_excess > ratio * dehop_excess)
-    return raw_excess, dehop_excess, flag
+def shot_set(delay, span):
+    """0 for set A, 1 for set B: the top bit of the delay within the span."""
+    span = span_clamp(span)
+    return (delay >> (span - 1)) & 1 if span else 0
+
+
+def mean_of(total, span):
+    return (total * RECIP[span_clamp(span)]) >> RECIP_SHIFT
+
+
+def decide(peak, mean, shots_a, shots_b, length, k, minimum):
+    """(excess, undecided, flag) of a window from its peak and mean of the per-bin minima."""
+    excess = peak - mean if peak > mean else 0
+    undecided = int(4 * min(shots_a, shots_b) < length)
+    flag = int(not undecided and excess > minimum and 256 * excess * excess > k * k * mean)
+    return excess, undecided, flag
+
+
+def window_result(hist_a, hist_b, shots_a, shots_b, length, span, k, minimum):
+    """Latched values of a window: peak, bin, mean, excess, undecided and flag."""
+    minima = [min(a, b) for a, b in zip(hist_a[:mon_bins(span)], hist_b[:mon_bins(span)])]
+    peak = max(minima)
+    mean = mean_of(sum(minima), span)
+    excess, undecided, flag = decide(peak, mean, shots_a, shots_b, length, k, minimum)
+    return {"peak": peak, "bin": minima.index(peak), "mean": mean, "excess": excess,
+            "undecided": undecided, "flag": flag}
 
 
 # Scene file
@@ -182,19 +204,18 @@ def parse(path):
 
 @dataclass
 class Window:
-    """Counts of the open monitor window."""
+    """Counts of the open monitor window, per shot set (0 is A, 1 is B)."""
     length: int = 1
     shots: int = 0
-    raw: list = field(default_factory=lambda: [0] * MON_BINS)
-    dehop: list = field(default_factory=lambda: [0] * MON_BINS)
-    raw_total: int = 0
-    dehop_total: int = 0
-    raw_peak: int = 0
-    raw_bin: int = 0
-    dehop_peak: int = 0
-    dehop_bin: int = 0
+    hist: list = field(default_factory=lambda: [[0] * MON_BINS, [0] * MON_BINS])
+    total: list = field(default_factory=lambda: [0, 0])
+    set_shots: list = field(default_factory=lambda: [0, 0])
     open_edge: int = 0
-    samples: int = 0
+    events: int = 0
+
+
+LATCH_KEYS = ("peak", "bin", "mean", "excess", "total_a", "total_b", "shots_a", "shots_b",
+              "flag", "undecided")
 
 
 class XState:
@@ -215,11 +236,9 @@ class XState:
         self.mon_flagged = 0
         self.fwd = [0] * LANES
         self.early = [0] * LANES
-        self.latch = {"raw_peak": 0, "raw_bin": 0, "dehop_peak": 0, "dehop_bin": 0,
-                      "raw_total": 0, "dehop_total": 0, "raw_excess": 0, "dehop_excess": 0}
-        self.flag = 0
+        self.latch = dict.fromkeys(LATCH_KEYS, 0)
         self.window = None
-        self.pointer = 0
+        self.shot_set = 0
 
     @property
     def next_delay(self):
@@ -239,7 +258,7 @@ class XState:
             return self.code_en | self.mon_en << 1 | self.span << 4, 0
         if a == REG_STATUS:
             return (self.index | self.next_delay << 8 | int(self.window is not None) << 20
-                    | self.flag << 21), 0
+                    | lat["flag"] << 21 | lat["undecided"] << 22), 0
         if a == REG_IRQ_STATUS:
             return self.irq_status, 0
         if a == REG_IRQ_ENABLE:
@@ -250,16 +269,16 @@ class XState:
             return self.shot_count, 0
         if a == REG_MON_COUNT:
             return self.mon_ended | self.mon_flagged << 16, 0
-        if a == REG_MON_RAW:
-            return lat["raw_peak"] | lat["raw_bin"] << 16, 0
-        if a == REG_MON_DEHOP:
-            return lat["dehop_peak"] | lat["dehop_bin"] << 16, 0
-        if a == REG_MON_RAW_TOTAL:
-            return lat["raw_total"], 0
-        if a == REG_MON_DEHOP_TOTAL:
-            return lat["dehop_total"], 0
-        if a == REG_MON_EXCESS:
-            return lat["raw_excess"] | lat["dehop_excess"] << 16, 0
+        if a == REG_MON_PEAK:
+            return lat["peak"] | lat["bin"] << 16, 0
+        if a == REG_MON_MEAN:
+            return lat["mean"] | lat["excess"] << 16, 0
+        if a == REG_MON_TOTAL_A:
+            return lat["total_a"], 0
+        if a == REG_MON_TOTAL_B:
+            return lat["total_b"], 0
+        if a == REG_MON_SHOTS:
+            return lat["shots_a"] | lat["shots_b"] << 16, 0
         if REG_FWD_BASE <= a < REG_FWD_BASE + 4 * LANES:
             return self.fwd[(a - REG_FWD_BASE) >> 2], 0
         if REG_EARLY_BASE <= a < REG_EARLY_BASE + 4 * LANES:
@@ -288,7 +307,8 @@ class Pending:
     shot: int = 0
     strobe_id: int = -1
     outs: list = field(default_factory=list)
-    samples: list = field(default_factory=list)
+    mon_times: list = field(default_factory=list)
+    mon_set: int = 0
     latches: list = field(default_factory=list)
 
 
@@ -330,7 +350,7 @@ class XReplay:
         self.queued = set()
         self.result = XResult()
         self.counts = {"events": 0, "forwarded": 0, "parity": 0, "early": 0, "lost": 0,
-                       "strobes": 0, "strobes_lost": 0, "samples": 0, "ignored": 0}
+                       "strobes": 0, "strobes_lost": 0, "counted": 0, "ignored": 0}
 
     def visit(self, edge):
         if edge not in self.queued:
@@ -436,11 +456,14 @@ class XReplay:
                 res.strobes_out.append((edge + 1, pend.strobe_id))
         self.monitor(edge, pend, ctrl_before)
         for values in (pend.latches if pend is not None else ()):
-            st.latch = {k: v for k, v in values.items() if k in st.latch}
-            st.flag = values["flag"]
+            st.latch = {key: values[key] for key in LATCH_KEYS}
             counted["ended"] += 1
             counted["flagged"] += values["flag"]
-            irq_set |= IRQ_WINDOW | (IRQ_INTERFERENCE if values["flag"] else 0)
+            irq_set |= IRQ_WINDOW
+            if values["flag"]:
+                irq_set |= IRQ_INTERFERENCE
+            if values["undecided"]:
+                irq_set |= IRQ_UNDECIDED
 
         # Strobe: the shot takes the port value, the index steps
         if strobe_id is not None:
@@ -448,17 +471,21 @@ class XReplay:
             res.codes[edge] = port_before
             res.shot_delays[edge] = port_before
             st.shot_delay = port_before
+            st.shot_set = shot_set(port_before, st.span)
             if st.code_en:
                 st.index = (st.index + 1) % ENTRIES
             later = self.later(edge + 2)
             later.shot = 1
             later.strobe_id = strobe_id
+            later.mon_set = st.shot_set
 
         # Events de-hopped with the delay of the latest strobe
         if lane_events:
             later = self.later(edge + 2)
+            later.mon_set = st.shot_set
             for lane, time, parity in lane_events:
                 self.counts["events"] += 1
+                later.mon_times.append(time)
                 kind, out_time, out_parity = dehop(time, parity, st.shot_delay)
                 self.counts[kind if kind != "fwd" else "forwarded"] += 1
                 if kind == "early":
@@ -466,8 +493,6 @@ class XReplay:
                     continue
                 later.fwd.append(lane)
                 later.outs.append((lane, out_time, out_parity))
-                if kind == "fwd":
-                    later.samples.append((lane, time, out_time))
 
         # Writes
         stat_clear = 0
@@ -488,7 +513,7 @@ class XReplay:
             elif a == REG_IRQ_ENABLE:
                 st.irq_enable = data & IRQ_MASK
             elif a == REG_MON_CFG:
-                st.mon_cfg = data & 0xFFFFFFFF
+                st.mon_cfg = data & MON_CFG_MASK
             else:
                 st.table[(a - REG_TABLE_BASE) >> 2] = data & DELAY_MASK
 
@@ -521,11 +546,11 @@ class XReplay:
         st.irq_status |= irq_set
 
     def monitor(self, edge, pend, ctrl_before):
+        """Work of the monitor edge, which takes the strobe and events sampled two edges ago."""
         st = self.state
         _, mon_en, span, mon_cfg = ctrl_before
         if not mon_en:
-            if st.window is not None:
-                st.window = None
+            st.window = None
             return
         if pend is None:
             return
@@ -535,56 +560,41 @@ class XReplay:
                 self.end_window(edge, win, span, mon_cfg)
                 win = None
             if win is None:
-                st.window = Window(length=max(mon_cfg & 0xFF, 1), shots=1, open_edge=edge)
-            else:
-                win.shots += 1
+                win = st.window = Window(length=max(mon_cfg & 0xFF, 1), open_edge=edge)
+            win.shots += 1
+            win.set_shots[pend.mon_set] += 1
         win = st.window
-        if win is None or not pend.samples:
+        if win is None or not pend.mon_times:
             return
-        limit = raw_limit(span)
-        eligible = {lane: (raw, out) for lane, raw, out in pend.samples if raw < limit}
-        if not eligible:
-            return
-        for step in range(LANES):
-            lane = (st.pointer + step) % LANES
-            if lane in eligible:
-                break
-        st.pointer = (lane + 1) % LANES
-        raw, out = eligible[lane]
-        self.counts["samples"] += 1
-        win.samples += 1
-        raw_bin = raw >> 9
-        win.raw_total = min(win.raw_total + 1, TOTAL_MAX)
-        if win.raw[raw_bin] < BIN_MAX:
-            win.raw[raw_bin] += 1
-            if win.raw[raw_bin] > win.raw_peak:
-                win.raw_peak = win.raw[raw_bin]
-                win.raw_bin = raw_bin
-        if out < LISTEN_NS << DELAY_SHIFT:
-            dehop_bin = out >> 8
-            win.dehop_total = min(win.dehop_total + 1, TOTAL_MAX)
-            if win.dehop[dehop_bin] < BIN_MAX:
-                win.dehop[dehop_bin] += 1
-                if win.dehop[dehop_bin] > win.dehop_peak:
-                    win.dehop_peak = win.dehop[dehop_bin]
-                    win.dehop_bin = dehop_bin
+
+        # Every lane counts, and the events of one edge add to a bin at once
+        limit = mon_bins(span)
+        adds = {}
+        for time in pend.mon_times:
+            index = time >> BIN_SHIFT
+            if index < limit:
+                adds[index] = adds.get(index, 0) + 1
+        hist = win.hist[pend.mon_set]
+        for index, count in adds.items():
+            hist[index] = min(hist[index] + count, BIN_MAX)
+            win.total[pend.mon_set] = min(win.total[pend.mon_set] + count, TOTAL_MAX)
+            win.events += count
+            self.counts["counted"] += count
 
     def end_window(self, edge, win, span, mon_cfg):
-        ratio = mon_cfg >> 8 & 0xFF
-        minimum = mon_cfg >> 16 & 0xFFFF
-        raw_excess, dehop_excess, flag = window_result(
-            win.raw_peak, win.dehop_peak, win.raw_total, win.dehop_total, span, ratio, minimum)
-        values = {"raw_peak": win.raw_peak, "raw_bin": win.raw_bin,
-                  "dehop_peak": win.dehop_peak, "dehop_bin": win.dehop_bin,
-                  "raw_total": win.raw_total, "dehop_total": win.dehop_total,
-                  "raw_excess": raw_excess, "dehop_excess": dehop_excess, "flag": flag}
+        k = mon_cfg >> 8 & 0xFF
+        minimum = mon_cfg >> 16 & 0xFFF
+        values = window_result(win.hist[0], win.hist[1], win.set_shots[0], win.set_shots[1],
+                               win.length, span, k, minimum)
+        values.update(total_a=win.total[0], total_b=win.total[1], shots_a=win.set_shots[0],
+                      shots_b=win.set_shots[1])
         latch_edge = edge + MON_LATCH - 2
         self.later(latch_edge).latches.append(values)
         self.result.windows.append({**values, "open_edge": win.open_edge, "end_edge": edge,
-                                    "latch_edge": latch_edge, "shots": win.shots,
-                                    "samples": win.samples, "span": span, "ratio": ratio,
-                                    "min": minimum, "raw_hist": list(win.raw),
-                                    "dehop_hist": list(win.dehop)})
+                                    "latch_edge": latch_edge, "length": win.length,
+                                    "shots": win.shots, "events": win.events,
+                                    "span": span_clamp(span), "k": k, "min": minimum,
+                                    "hist_a": list(win.hist[0]), "hist_b": list(win.hist[1])})
 
 
 def run(scene):
@@ -710,10 +720,11 @@ def derive_top_scene(in_path, out_path, scene=None, result=None):
 def summary(scene, result):
     c = result.counts
     flagged = sum(w["flag"] for w in result.windows)
+    undecided = sum(w["undecided"] for w in result.windows)
     return (f"{c['events']} events ({c['forwarded']} forwarded, {c['parity']} parity, "
             f"{c['early']} early, {c['lost']} lost in reset), {c['strobes']} strobes, "
-            f"{len(result.reads)} reads, {len(result.windows)} windows ({flagged} flagged), "
-            f"{c['samples']} monitor samples")
+            f"{len(result.reads)} reads, {len(result.windows)} windows ({flagged} flagged, "
+            f"{undecided} undecided), {c['counted']} events in the monitor")
 
 
 def main(argv=None):
@@ -727,10 +738,10 @@ def main(argv=None):
     if args.top_scene:
         derive_top_scene(args.scene, args.top_scene, scene, result)
     for window in result.windows:
-        print(f"window {window['open_edge']}-{window['end_edge']}: raw {window['raw_peak']} at "
-              f"{window['raw_bin']}, dehop {window['dehop_peak']} at {window['dehop_bin']}, "
-              f"totals {window['raw_total']} {window['dehop_total']}, excess "
-              f"{window['raw_excess']} {window['dehop_excess']}, flag {window['flag']}")
+        print(f"window {window['open_edge']}-{window['end_edge']}: peak {window['peak']} at bin "
+              f"{window['bin']}, mean {window['mean']}, excess {window['excess']}, totals "
+              f"{window['total_a']} {window['total_b']}, shots {window['shots_a']} "
+              f"{window['shots_b']}, flag {window['flag']}, undecided {window['undecided']}")
     return 0
 
 

@@ -227,7 +227,7 @@ def test_w1c_and_new_event_at_one_edge():
 
 def test_register_access_errors():
     writes = [(20, 0x004, 1), (21, 0x014, 1), (22, 0x01C, 1), (23, 0x104, 1),
-              (24, 0x00C, 0xF, 0x7), (25, 0x800, 1), (26, 0x010, 0x12345678),
+              (24, 0x00C, 0xF, 0x7), (25, 0x800, 1), (26, 0x010, 0x02345678),
               (27, 0x403, 0xFFFF)]
     reads = [(30, 0x01C), (30, 0x034), (30, 0x180), (30, 0x0FC), (30, 0x00C), (30, 0x010),
              (30, 0x400), (30, 0x7FC), (30, 0x17C), (30, 0x013)]
@@ -236,8 +236,8 @@ def test_register_access_errors():
     assert got[(30, 0x01C)][1] == 1 and got[(30, 0x034)][1] == 1
     assert got[(30, 0x180)][1] == 1 and got[(30, 0x0FC)][1] == 1
     assert got[(30, 0x00C)] == (0, 0)
-    assert got[(30, 0x010)] == (0x12345678, 0)
-    assert got[(30, 0x013)] == (0x12345678, 0)
+    assert got[(30, 0x010)] == (0x02345678, 0)
+    assert got[(30, 0x013)] == (0x02345678, 0)
     # a write to 0x403 lands in entry 0, masked to ten bits
     assert got[(30, 0x400)] == (0x3FF, 0)
     assert got[(30, 0x7FC)] == (0, 0) and got[(30, 0x17C)] == (0, 0)
@@ -279,30 +279,228 @@ def test_reset_loses_the_pipeline():
 
 # Monitor
 
-def monitor_writes(window, span=8, ratio=0x20, minimum=32):
-    return [(5 + 8, 0x010, window | ratio << 8 | minimum << 16), (14, 0x000, span << 4 | 2)]
+def monitor_writes(window, span=8, k=0x40, minimum=96, code=0):
+    return [(13, 0x010, window | k << 8 | minimum << 16), (14, 0x000, span << 4 | 2 | code)]
+
+
+def test_bins_sets_and_recip():
+    assert [xm.mon_bins(span) for span in range(16)] == [129] * 5 + [130, 132, 136, 144, 160] + \
+        [192] * 6
+    assert xm.RECIP == [-(-(1 << 27) // xm.mon_bins(span)) for span in range(11)]
+    assert [xm.shot_set(d, s) for d, s in [(127, 8), (128, 8), (1023, 0), (1, 1), (0x200, 11),
+                                           (0x1FF, 10), (0x3FF, 9), (0x0FF, 9)]] == \
+        [0, 1, 0, 1, 1, 0, 1, 0]
+
+
+def test_mean_is_the_floor_of_the_average():
+    for span in range(11):
+        nbins = xm.mon_bins(span)
+        for total in range(0, 192 * 4095 + 1):
+            assert xm.mean_of(total, span) == total // nbins, (span, total)
+    assert xm.mean_of(466, 8) == 3
+
+
+def test_worked_example():
+    # 64 shots, 40 in set A and 24 in set B, K 4.0, MIN 96: minima 2 in 143 bins, 180 in bin 37
+    hist_a = [2] * 144 + [0] * 48
+    hist_b = [7] * 144 + [0] * 48
+    hist_a[37] = 180
+    hist_b[37] = 300
+    values = xm.window_result(hist_a, hist_b, 40, 24, 64, 8, 64, 96)
+    assert values == {"peak": 180, "bin": 37, "mean": 3, "excess": 177, "undecided": 0,
+                      "flag": 1}
+
+
+def test_flag_terms():
+    # EXCESS must be above MIN, strictly
+    assert xm.decide(99, 3, 32, 32, 64, 0, 96) == (96, 0, 0)
+    assert xm.decide(100, 3, 32, 32, 64, 0, 96) == (97, 0, 1)
+    # 256 x 16^2 = 64^2 x 16: the root term fails at equality and passes one count above
+    assert xm.decide(32, 16, 32, 32, 64, 64, 0) == (16, 0, 0)
+    assert xm.decide(33, 16, 32, 32, 64, 64, 0) == (17, 0, 1)
+    # root term failing alone while EXCESS is above MIN, and MIN failing alone
+    assert xm.decide(140, 100, 32, 32, 64, 64, 10) == (40, 0, 0)
+    assert xm.decide(140, 0, 32, 32, 64, 64, 200) == (140, 0, 0)
+    # a peak at or below the mean gives EXCESS 0
+    assert xm.decide(5, 5, 32, 32, 64, 0, 0) == (0, 0, 0)
+    assert xm.decide(5, 9, 32, 32, 64, 0, 0) == (0, 0, 0)
+    # a quarter of the window in the smaller set is decided, one shot less is not
+    assert xm.decide(4000, 0, 16, 48, 64, 0, 0) == (4000, 0, 1)
+    assert xm.decide(4000, 0, 15, 49, 64, 0, 0) == (4000, 1, 0)
+    assert xm.decide(4000, 0, 1, 0, 1, 0, 0) == (4000, 1, 0)
+    assert xm.decide(4000, 0, 1, 2, 3, 0, 0) == (4000, 0, 1)
+    # the largest values: 256 x 4,095^2 against 255^2 x 4,095
+    assert xm.decide(4095, 0, 1, 1, 2, 255, 4094) == (4095, 0, 1)
+    assert xm.decide(4095, 4094, 1, 1, 2, 255, 0) == (1, 0, 0)
+
+
+def test_peak_bin_and_bins_past_nbins():
+    hist = [0] * xm.MON_BINS
+    assert xm.window_result(hist, hist, 1, 1, 2, 8, 0, 0)["bin"] == 0
+    hist_a = [0] * xm.MON_BINS
+    hist_b = [0] * xm.MON_BINS
+    for index, a, b in [(3, 5, 9), (10, 6, 5), (20, 7, 7), (150, 100, 100), (191, 50, 60)]:
+        hist_a[index] = a
+        hist_b[index] = b
+    # the lowest of the bins that reach the peak, and nothing from bin NBINS on
+    assert xm.window_result(hist_a, hist_b, 1, 1, 2, 8, 0, 0)["peak"] == 7
+    assert xm.window_result(hist_a, hist_b, 1, 1, 2, 8, 0, 0)["bin"] == 20
+    hist_b[20] = 5
+    values = xm.window_result(hist_a, hist_b, 1, 1, 2, 8, 0, 0)
+    assert (values["peak"], values["bin"], values["mean"]) == (5, 3, 0)
+    values = xm.window_result(hist_a, hist_b, 1, 1, 2, 10, 0, 0)
+    assert (values["peak"], values["bin"], values["mean"]) == (100, 150, 0)
+    assert xm.window_result(hist_a, hist_b, 1, 1, 2, 15, 0, 0)["mean"] == (5 + 5 + 5 + 100 + 50) // 192
 
 
 def test_window_boundaries_and_latch_edge():
-    # WINDOW 2: strobes at 20 and 30 form the first window, 40 ends it and opens the second
+    # WINDOW 2, coding off so every shot is in set A. Strobes at 20 and 30 form the first window,
+    # 40 ends it and opens the second, and the first is latched at 40 + 13
     strobes = [(20, 0), (30, 1), (40, 2), (50, 3), (60, 4)]
     events = [(20, 0, 1000, even_parity(1000)), (39, 1, 3000, even_parity(3000)),
               (40, 2, 5000, even_parity(5000))]
-    reads = [(46, 0x028), (47, 0x028), (47, 0x018), (47, 0x008), (47, 0x020), (47, 0x024)]
+    reads = [(53, 0x028), (54, 0x028), (54, 0x018), (54, 0x008), (54, 0x030), (54, 0x004),
+             (54, 0x020)]
     res = xm.run(scene(strobes=strobes, events=events, writes=monitor_writes(2), reads=reads))
     first = res.windows[0]
-    assert (first["open_edge"], first["end_edge"], first["latch_edge"]) == (22, 42, 46)
-    assert first["raw_total"] == 2 and first["dehop_total"] == 2
-    reads_seen = read_values(res)
-    assert reads_seen[(46, 0x028)] == (0, 0)
-    assert reads_seen[(47, 0x028)] == (2, 0)
-    assert reads_seen[(47, 0x018)] == (1, 0)
-    assert reads_seen[(47, 0x008)][0] & xm.IRQ_WINDOW
-    # 1,000 >> 9 = 1 and 3,000 >> 9 = 5, both count 1, so the first bin to reach 1 stays
-    assert reads_seen[(47, 0x020)] == (1 | 1 << 16, 0)
-    assert reads_seen[(47, 0x024)] == (1 | 3 << 16, 0)
-    # the strobe at 60 ends the second window, which holds the event at 40
-    assert res.windows[1]["raw_total"] == 1 and res.windows[1]["raw_bin"] == 5000 >> 9
+    assert (first["open_edge"], first["end_edge"], first["latch_edge"]) == (22, 42, 53)
+    assert first["hist_a"][1000 >> 7] == 1 and first["hist_a"][3000 >> 7] == 1
+    assert first["total_a"] == 2 and first["total_b"] == 0 and sum(first["hist_b"]) == 0
+    got = read_values(res)
+    assert got[(53, 0x028)] == (0, 0)
+    assert got[(54, 0x028)] == (2, 0)
+    assert got[(54, 0x018)] == (1, 0)
+    assert got[(54, 0x008)] == (xm.IRQ_WINDOW | xm.IRQ_UNDECIDED, 0)
+    assert got[(54, 0x030)] == (2, 0)
+    assert got[(54, 0x004)] == (1 << 20 | 1 << 22, 0)
+    assert got[(54, 0x020)] == (0, 0)
+    assert res.windows[1]["total_a"] == 1 and res.windows[1]["hist_a"][5000 >> 7] == 1
+
+
+def test_shot_sets_follow_the_delay():
+    # span 256 ns: delays 127, 0 and 5 in set A, 128, 255 and 200 in set B
+    delays = [127, 128, 0, 255, 200, 5]
+    writes = table_writes(15, delays) + monitor_writes(6, minimum=0, code=1)
+    strobes = [(30 + 10 * k, k) for k in range(7)]
+    events = [(35 + 10 * k, 3, 8 * (d + 100), even_parity(8 * (d + 100)))
+              for k, d in enumerate(delays)]
+    res = xm.run(scene(strobes=strobes, events=events, writes=writes,
+                       reads=[(30 + 60 + 14, 0x030), (104, 0x020), (104, 0x024), (104, 0x004)]))
+    win = res.windows[0]
+    assert (win["shots_a"], win["shots_b"]) == (3, 3)
+    assert [i for i, v in enumerate(win["hist_a"]) if v] == [6, 14]
+    assert win["hist_a"][6] == 2
+    assert [i for i, v in enumerate(win["hist_b"]) if v] == [14, 18, 22]
+    got = read_values(res)
+    assert got[(104, 0x030)] == (3 | 3 << 16, 0)
+    assert got[(104, 0x020)] == (1 | 14 << 16, 0)
+    assert got[(104, 0x024)] == (0 | 1 << 16, 0)
+    assert got[(104, 0x004)][0] >> 21 & 3 == 1
+
+
+def test_shot_set_takes_the_span_before_the_strobe():
+    # the strobe at 40 meets a write of SPAN 7: it fires entry 1, 128, masked by span 8, so it
+    # is in set B by bit 7. The next shot fires entry 2, 0xC0 masked to 64, in set B by bit 6,
+    # and the one after it entry 3, 0, in set A.
+    writes = table_writes(15, [128, 128, 0xC0]) + monitor_writes(2, code=1) + \
+        [(40, 0x000, 7 << 4 | 3)]
+    res = xm.run(scene(strobes=[(30, 0), (40, 1), (50, 2), (60, 3), (70, 4)], writes=writes))
+    assert [res.codes[e] for e in (30, 40, 50, 60)] == [128, 128, 64, 0]
+    assert (res.windows[0]["shots_a"], res.windows[0]["shots_b"]) == (0, 2)
+    assert (res.windows[1]["shots_a"], res.windows[1]["shots_b"]) == (1, 1)
+
+
+def test_every_event_counts():
+    # delay 100 ns, set A. All 16 lanes into one bin at one edge add 16. An early event and one
+    # with a parity error count, a bin from NBINS on does not.
+    writes = table_writes(15, [100]) + monitor_writes(1, code=1)
+    events = [(35, lane, 2000, even_parity(2000)) for lane in range(16)]
+    events += [(36, 0, 5, even_parity(5)), (36, 1, 18431, even_parity(18431) ^ 1),
+               (36, 2, 18432, even_parity(18432)), (36, 3, 32767, even_parity(32767)),
+               (37, 4, 18304, even_parity(18304))]
+    res = xm.run(scene(strobes=[(30, 0), (40, 1)], events=events, writes=writes))
+    win = res.windows[0]
+    assert win["hist_a"][2000 >> 7] == 16
+    assert win["hist_a"][0] == 1 and win["hist_a"][143] == 2
+    assert win["total_a"] == 19 and sum(win["hist_b"]) == 0
+    assert res.counts["early"] == 1 and res.counts["parity"] == 1
+
+
+def test_bin_saturates_and_total_goes_on():
+    # 260 edges of all 16 lanes in bin 20 of set A: the bin stops at 4,095, TOTAL_A reads 4,160.
+    # Set B gets 4,095 exactly in 4,095 events on one lane.
+    writes = table_writes(15, [0, 128]) + monitor_writes(2, code=1)
+    stamp = 20 * 128 + 1100
+    events = [(100 + c, lane, stamp, even_parity(stamp)) for c in range(260) for lane in range(16)]
+    events += [(500 + c, 7, stamp, even_parity(stamp)) for c in range(4095)]
+    strobes = [(90, 0), (495, 1), (5000, 2)]
+    res = xm.run(scene(strobes=strobes, events=events, writes=writes,
+                       reads=[(5014, 0x020), (5014, 0x024), (5014, 0x028), (5014, 0x02C)]))
+    win = res.windows[0]
+    assert win["hist_a"][(stamp >> 7)] == 4095 and win["total_a"] == 4160
+    assert win["hist_b"][(stamp >> 7)] == 4095 and win["total_b"] == 4095
+    got = read_values(res)
+    assert got[(5014, 0x020)] == (4095 | (stamp >> 7) << 16, 0)
+    # 4,095 / 144 = 28.4
+    assert got[(5014, 0x024)] == (28 | (4095 - 28) << 16, 0)
+    assert got[(5014, 0x028)] == (4160, 0) and got[(5014, 0x02C)] == (4095, 0)
+
+
+def test_flag_latches_and_counts():
+    # 64 shots of a spread table, an uncoded source on four lanes at raw time 1,500 ns in every
+    # shot and our echo at 500 ns on two lanes: only the source's bin is high in both sets
+    delays = [(k * 37) % 256 for k in range(64)]
+    writes = table_writes(8, delays) + [(72, 0x010, 64 | 0x40 << 8 | 32 << 16),
+                                        (73, 0x000, SPAN_256 | 3), (74, 0x00C, 0x1F)]
+    strobes = []
+    events = []
+    hist = [[0] * 144, [0] * 144]
+    for shot in range(65):
+        edge = 100 + 40 * shot
+        strobes.append((edge, shot))
+        if shot == 64:
+            break
+        group = delays[shot] >> 7
+        for lane in range(4):
+            events.append((edge + 5, lane, 12000, even_parity(12000)))
+            hist[group][12000 >> 7] += 1
+        echo = 8 * (delays[shot] + 500)
+        for lane in (8, 9):
+            events.append((edge + 6, lane, echo, even_parity(echo)))
+            hist[group][echo >> 7] += 1
+    shots_b = sum(d >> 7 for d in delays)
+    minima = [min(a, b) for a, b in zip(*hist)]
+    mean = sum(minima) // 144
+    latch = 100 + 40 * 64 + 13
+    reads = [(latch, 0x018), (latch + 1, 0x018), (latch + 1, 0x008), (latch + 1, 0x004),
+             (latch + 1, 0x020), (latch + 1, 0x024), (latch + 1, 0x030)]
+    res = xm.run(scene(strobes=strobes, events=events, writes=writes, reads=reads))
+    win = res.windows[0]
+    assert (win["shots_a"], win["shots_b"]) == (64 - shots_b, shots_b)
+    assert win["peak"] == 4 * min(shots_b, 64 - shots_b) == max(minima)
+    assert win["bin"] == 12000 >> 7 and win["mean"] == mean and win["flag"] == 1
+    got = read_values(res)
+    assert got[(latch, 0x018)] == (0, 0)
+    assert got[(latch + 1, 0x018)] == (1 | 1 << 16, 0)
+    assert got[(latch + 1, 0x008)] == (xm.IRQ_WINDOW | xm.IRQ_INTERFERENCE, 0)
+    assert got[(latch + 1, 0x004)][0] >> 20 & 7 == 3
+    assert got[(latch + 1, 0x020)] == (win["peak"] | (12000 >> 7) << 16, 0)
+    assert got[(latch + 1, 0x024)] == (mean | (win["peak"] - mean) << 16, 0)
+    assert got[(latch + 1, 0x030)] == ((64 - shots_b) | shots_b << 16, 0)
+    assert res.irq_at(latch) == 0 and res.irq_at(latch + 1) == 1
+
+
+def test_windows_at_consecutive_edges():
+    # WINDOW 1 and a strobe on every edge: window k holds k + 1 events and is latched at 34 + k
+    strobes = [(20 + k, k) for k in range(7)]
+    events = [(20 + k, lane, 128 * k + 5, even_parity(128 * k + 5))
+              for k in range(6) for lane in range(k + 1)]
+    reads = [(34 + k, 0x028) for k in range(7)] + [(40, 0x018)]
+    res = xm.run(scene(strobes=strobes, events=events, writes=monitor_writes(1), reads=reads))
+    got = read_values(res)
+    assert [got[(34 + k, 0x028)][0] for k in range(7)] == [0, 1, 2, 3, 4, 5, 6]
+    assert got[(40, 0x018)] == (6, 0)
+    assert [w["latch_edge"] for w in res.windows] == [34 + k for k in range(6)]
 
 
 def test_window_zero_acts_as_one_and_status_open():
@@ -327,6 +525,47 @@ def test_mon_en_cleared_abandons_window():
     assert reads[(60, 0x018)] == (0, 0)
 
 
+def test_mon_en_cleared_around_the_window_end():
+    # the strobe at 30 ends the window at its monitor edge 32. MON_EN cleared at 31 abandons the
+    # window, cleared at 32 it is still latched at 43
+    for clear, ended in ((31, 0), (32, 1)):
+        strobes = [(20, 0), (30, 1)]
+        writes = monitor_writes(1) + [(clear, 0x000, SPAN_256)]
+        res = xm.run(scene(strobes=strobes, writes=writes, reads=[(43, 0x018), (44, 0x018)]))
+        got = read_values(res)
+        assert len(res.windows) == ended
+        assert got[(43, 0x018)] == (0, 0) and got[(44, 0x018)] == (ended, 0)
+
+
+def test_settings_taken_at_the_ending_monitor_edge():
+    # one event of one lane in bin 20 of both sets makes PEAK 1, MEAN 0, so the flag follows
+    # MIN 0 or 1: MIN written at s + 1 applies to the window ended at s, at s + 2 it does not
+    for at, flag in ((41, 1), (42, 0)):
+        writes = table_writes(15, [0, 128]) + monitor_writes(2, minimum=1, code=1) + \
+            [(at, 0x010, 2 | 0x40 << 8)]
+        events = [(22, 0, 2600, even_parity(2600)), (32, 0, 2600, even_parity(2600))]
+        res = xm.run(scene(strobes=[(20, 0), (30, 1), (40, 2)], events=events, writes=writes))
+        assert res.windows[0]["flag"] == flag
+        assert res.windows[0]["min"] == 1 - flag
+
+
+def test_span_lowered_during_a_window():
+    # SPAN 10: entry 0 (delay 0) is set A, entry 1 (512) set B. Two events in bin 150 of each set
+    # and one in bin 20. SPAN 8 written at 38 drops bin 150 from the result, and an event in bin
+    # 150 sampled at 39 is not counted.
+    writes = table_writes(15, [0, 512]) + monitor_writes(2, span=10, code=1) + \
+        [(38, 0x000, 8 << 4 | 3)]
+    events = [(22, lane, 19200, even_parity(19200)) for lane in (0, 1)]
+    events += [(32, lane, 19200, even_parity(19200)) for lane in (0, 1)]
+    events += [(23, 0, 2600, even_parity(2600)), (33, 0, 2600, even_parity(2600)),
+               (39, 5, 19200, even_parity(19200))]
+    res = xm.run(scene(strobes=[(20, 0), (30, 1), (40, 2)], events=events, writes=writes))
+    win = res.windows[0]
+    assert (win["shots_a"], win["shots_b"]) == (1, 1)
+    assert win["hist_a"][150] == 2 and win["hist_b"][150] == 2 and win["total_b"] == 3
+    assert (win["peak"], win["bin"], win["span"]) == (1, 20, 8)
+
+
 def test_window_length_change_mid_window():
     strobes = [(20 + 10 * k, k) for k in range(8)]
     writes = monitor_writes(3) + [(35, 0x010, 2 | 0x20 << 8 | 32 << 16)]
@@ -336,82 +575,21 @@ def test_window_length_change_mid_window():
         [(22, 52, 3), (52, 72, 2), (72, 92, 2)]
 
 
-def test_round_robin_with_every_lane_valid():
-    strobes = [(20, 0), (40, 1)]
-    events = [(24 + c, lane, 300 * lane + 8, even_parity(300 * lane + 8))
-              for c in range(3) for lane in range(16)]
-    events += [(30, 3, 40, even_parity(40)), (30, 9, 41, even_parity(41))]
-    events += [(31, 1, 5000, even_parity(5000)), (31, 2, 41, even_parity(41))]
-    res = xm.run(scene(strobes=strobes, events=events, writes=monitor_writes(1)))
-    win = res.windows[0]
-    # lanes 0, 1, 2 in turn, then from pointer 3 the first of lanes 3 and 9, then from
-    # pointer 4 round to lane 1
-    assert win["raw_total"] == 5
-    assert win["dehop_hist"][:3] == [2, 1, 1] and win["dehop_hist"][5000 >> 8] == 1
-    assert win["raw_hist"][:2] == [3, 1] and win["raw_hist"][5000 >> 9] == 1
-
-
-def test_raw_limit_and_dehop_limit():
-    # span 256 ns: raw below 8 x 2,304 = 18,432 samples; de-hopped only below 16,384
-    writes = table_writes(9, [100]) + monitor_writes(1) + [(15, 0x000, SPAN_256 | 3)]
-    strobes = [(20, 0), (60, 1)]
-    events = [(30, 0, 18431, even_parity(18431)), (31, 0, 18432, even_parity(18432)),
-              (32, 0, 17183, even_parity(17183)), (33, 0, 17184, even_parity(17184))]
-    res = xm.run(scene(strobes=strobes, events=events, writes=writes))
-    win = res.windows[0]
-    assert win["raw_total"] == 3
-    # 18,431 - 800 = 17,631 is above 16,383; 17,183 - 800 = 16,383 is the last one counted
-    assert win["dehop_total"] == 1 and win["dehop_bin"] == 16383 >> 8
-
-
-def test_excess_and_flag():
-    # span 8: RECIP 1,820. Raw total 100: mean 100 x 1,820 >> 16 = 2
-    assert xm.window_result(40, 10, 100, 128, 8, 0x20, 32) == (38, 8, 1)
-    # 16 x 38 = 608 is not above 2.0 x 16 x 19 = 608
-    assert xm.window_result(40, 21, 100, 128, 8, 0x20, 32) == (38, 19, 0)
-    # RAW_EXCESS must be above MIN
-    assert xm.window_result(34, 0, 100, 0, 8, 0x20, 32) == (32, 0, 0)
-    assert xm.window_result(35, 0, 100, 0, 8, 0x20, 32) == (33, 0, 1)
-    # a mean above the peak gives 0; span 10 uses 1,365 and 11 acts as 10
-    assert xm.window_result(10, 1, 1000, 1000, 10, 0x20, 0) == (0, 0, 0)
-    assert xm.window_result(30, 0, 1000, 0, 11, 0x20, 0) == (30 - (1000 * 1365 >> 16), 0, 1)
-    assert xm.RECIP == [1985] * 7 + [1927, 1820, 1638, 1365]
-
-
-def test_flag_latches_and_counts():
-    # 40 samples in one raw bin, de-hop spread by the code: FLAG, INTERFERENCE, flagged count
-    delays = [(k * 37) % 256 for k in range(64)]
-    writes = table_writes(5 - 5, delays)[:64] + [(70, 0x010, 40 | 0x20 << 8 | 8 << 16),
-                                                 (71, 0x000, SPAN_256 | 3)]
-    strobes = []
-    events = []
-    for shot in range(41):
-        edge = 100 + 20 * shot
-        strobes.append((edge, shot))
-        events.append((edge + 5, shot % 16, 12000, even_parity(12000)))
-    reads = [(900 + 6, 0x018), (900 + 7, 0x018), (900 + 7, 0x008), (900 + 7, 0x004)]
-    res = xm.run(scene(strobes=strobes, events=events, writes=writes, reads=reads))
-    win = res.windows[0]
-    assert win["raw_total"] == 40 and win["raw_peak"] == 40 and win["flag"] == 1
+def test_mon_cfg_fields_and_reset():
+    writes = [(20, 0x010, 0xFFFFFFFF), (21, 0x00C, 0xFFFFFFFF)]
+    events = [(31, 0, 2600, even_parity(2600))]
+    res = xm.run(scene(strobes=[(30, 0), (40, 1)], events=events,
+                       writes=writes + [(23, 0x010, 1), (25, 0x000, SPAN_256 | 2)],
+                       resets=[RESET, (70, 71)],
+                       reads=[(10, 0x010), (22, 0x010), (22, 0x00C), (60, 0x028), (73, 0x028),
+                              (73, 0x010), (73, 0x004)]))
     got = read_values(res)
-    assert got[(906, 0x018)] == (0, 0)
-    assert got[(907, 0x018)] == (1 | 1 << 16, 0)
-    assert got[(907, 0x008)][0] & 3 == 3
-    assert got[(907, 0x004)][0] >> 21 & 1 == 1
-
-
-def test_bin_and_total_saturation():
-    win = xm.Window()
-    replay = xm.XReplay(xm.XScene())
-    replay.state.window = win
-    replay.state.mon_en = 1
-    win.raw[3] = xm.BIN_MAX
-    win.raw_peak = xm.BIN_MAX
-    win.raw_total = xm.TOTAL_MAX
-    pend = xm.Pending(samples=[(0, 3 << 9, 5)])
-    replay.monitor(10, pend, (0, 1, 8, xm.MON_CFG_RESET))
-    assert win.raw[3] == xm.BIN_MAX and win.raw_total == xm.TOTAL_MAX
-    assert win.dehop_total == 1 and win.dehop_peak == 1
+    assert got[(10, 0x010)] == (xm.MON_CFG_RESET, 0) and xm.MON_CFG_RESET == 64 | 64 << 8 | 96 << 16
+    assert got[(22, 0x010)] == (0x0FFFFFFF, 0)
+    assert got[(22, 0x00C)] == (0x1F, 0)
+    assert got[(60, 0x028)] == (1, 0)
+    assert got[(73, 0x028)] == (0, 0) and got[(73, 0x010)] == (xm.MON_CFG_RESET, 0)
+    assert got[(73, 0x004)] == (0, 0)
 
 
 # Scene files
