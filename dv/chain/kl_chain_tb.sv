@@ -498,6 +498,7 @@ module kl_chain_tb #(
   endtask
 
   `include "kl_chain_tests.svh"
+  `include "kl_chain_coded.svh"
   `include "kl_chain_reset.svh"
 
   initial begin

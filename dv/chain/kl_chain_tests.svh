@@ -286,6 +286,9 @@ task automatic run_chain_test(string name);
     "xr4":      test_xr4();
     "ghost":    test_ghost();
     "monitor":  test_monitor();
+    "coded_weather": test_coded_weather();
+    "coded_ranging": test_coded_ranging();
+    "coded_sweep": test_coded_sweep();
     default:    $fatal(1, "unknown test %s", name);
   endcase
 endtask
