@@ -196,9 +196,15 @@ CONTROL_SEEDS := 1
 GHOST_RUNS   += $(foreach s,$(SPREAD_SEEDS),ghost-spread.$(s)) \
                 $(foreach s,$(CONTROL_SEEDS),ghost-none.$(s))
 MONITOR_RUNS := $(foreach s,$(MONITOR_SEEDS),monitor.$(s))
-ALL_CHAIN_RUNS := $(CHAIN_RUNS) $(GHOST_RUNS) $(MONITOR_RUNS)
+# Coded operation of the core: its weather and ranging scenes behind the correlator, the weather
+# scenes again at PROM_K 3.0, and a sweep of hard-target peak SNR at PROM_K 3.0 and 8.0
+CODED_SWEEP_FRAMES := 128
+CODED_RUNS   := coded-sweep-k3.1 coded-sweep-k8.1 \
+                $(foreach s,$(WEATHER_SEEDS),coded-weather.$(s) coded-weather-k3.$(s)) \
+                $(foreach s,$(CHAIN_SEEDS),coded-ranging.$(s))
+ALL_CHAIN_RUNS := $(CHAIN_RUNS) $(GHOST_RUNS) $(MONITOR_RUNS) $(CODED_RUNS)
 
-.PHONY: chain xcorr-ghost-score xcorr-monitor-score
+.PHONY: chain xcorr-ghost-score xcorr-monitor-score coded-score
 chain: $(addprefix chain-,$(CHAIN_RUNS))
 
 # $(1) run name, $(2) test, $(3) seed, $(4) simulator options, $(5) design modules,
@@ -268,6 +274,21 @@ xcorr-monitor-wide: $(foreach s,$(MONITOR_SEEDS),chain-monitor-wide.$(s))
 	  $(foreach s,$(MONITOR_SEEDS),--run $(BUILD)/chain/monitor-wide.$(s)) \
 	  --report $(BUILD)/monitor_wide_score.txt
 
+chain-coded-weather.%:
+	$(call chain_run,coded-weather.$*,coded_weather,$*,,$(XC_DUT) kl_top,$(CHECK_FLAGS))
+
+chain-coded-weather-k3.%:
+	$(call chain_run,coded-weather-k3.$*,coded_weather,$*,+prom_k=48,$(XC_DUT) kl_top,$(CHECK_FLAGS))
+
+chain-coded-ranging.%:
+	$(call chain_run,coded-ranging.$*,coded_ranging,$*,,$(XC_DUT) kl_top,$(CHECK_FLAGS))
+
+chain-coded-sweep-k3.%:
+	$(call chain_run,coded-sweep-k3.$*,coded_sweep,$*,+prom_k=48 +frames=$(CODED_SWEEP_FRAMES),$(XC_DUT) kl_top,$(CHECK_FLAGS))
+
+chain-coded-sweep-k8.%:
+	$(call chain_run,coded-sweep-k8.$*,coded_sweep,$*,+prom_k=128 +frames=$(CODED_SWEEP_FRAMES),$(XC_DUT) kl_top,$(CHECK_FLAGS))
+
 chain-%:
 	$(call chain_run,$*,$(basename $*),$(subst .,,$(suffix $*)),,$(XC_DUT) kl_top,$(CHECK_FLAGS) $(CHAIN_CHECK_$(basename $*)))
 
@@ -292,6 +313,17 @@ xcorr-monitor-score: $(addprefix chain-,$(MONITOR_RUNS))
 	@$(PYTHON) dv/chain/kl_monitor_score.py \
 	  $(foreach s,$(MONITOR_SEEDS),--run $(BUILD)/chain/monitor.$(s)) \
 	  --report $(BUILD)/monitor_score.txt; $(score_verdict)
+
+# Coded operation of the core: fog, rain and hard-target figures of the weather scenes, range error
+# of the ranging scenes, and, printed only, the weather scenes at PROM_K 3.0 and the weakest peak
+# SNR kept at PROM_K 3.0 and 8.0
+coded-score: $(addprefix chain-,$(CODED_RUNS))
+	@$(PYTHON) dv/chain/kl_coded_score.py \
+	  $(foreach s,$(WEATHER_SEEDS),--weather $(BUILD)/chain/coded-weather.$(s) \
+	    --weather-k3 $(BUILD)/chain/coded-weather-k3.$(s)) \
+	  $(foreach s,$(CHAIN_SEEDS),--ranging $(BUILD)/chain/coded-ranging.$(s)) \
+	  --sweep $(BUILD)/chain/coded-sweep-k3.1 --sweep $(BUILD)/chain/coded-sweep-k8.1 \
+	  --report $(BUILD)/coded_score.txt; $(score_verdict)
 
 # Proofs of the accumulator at 2 lanes and 16 bins (prove: k-induction, sum: bounded to depth 14),
 # of the frame sequencer with its token queue (seq_prove: k-induction, seq_cover: reachability) and
@@ -327,7 +359,8 @@ summary:
 	  case $$(cat $$f 2>/dev/null) in PASS) cpass=$$((cpass+1));; *) cfail=$$((cfail+1));; esac; done; \
 	echo "chained runs: $$cpass passed, $$cfail failed"; test $$fail -eq 0 -a $$cfail -eq 0
 
-test: model-selftest unit top weather-score xcorr chain xcorr-ghost-score xcorr-monitor-score
+test: model-selftest unit top weather-score coded-score xcorr chain xcorr-ghost-score \
+      xcorr-monitor-score
 	@$(MAKE) -s summary
 	@$(MAKE) -s xcorr-summary
 
