@@ -14,10 +14,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/kl_token_if.sv" -match "*'head'*"
 // Pass 2 registers the whole parameter set at its input and its units read their own fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/engine/kl_pass2.sv" -match "*'param_q'*"
 
-// The correlator's units take the table depth under the package's own name, so that proofs can set
-// a small table while the package keeps the shipped depth
+// The correlator's units take the table depth and the monitor's bin count under the package's own
+// names, so that proofs can run them small while the package keeps the shipped sizes
 lint_off -rule VARHIDDEN -file "*rtl/xcorr/*" -match "*'CODE_ENTRIES'*"
+lint_off -rule VARHIDDEN -file "*rtl/xcorr/*" -match "*'MON_BINS'*"
 
 // Pipeline depths of the correlator that only its checkers use
 lint_off -rule UNUSEDPARAM -file "*rtl/xcorr/kl_xc_pkg.sv" -match "*XC_LATENCY*"
 lint_off -rule UNUSEDPARAM -file "*rtl/xcorr/kl_xc_pkg.sv" -match "*MON_LATCH_EDGES*"
+lint_off -rule UNUSEDPARAM -file "*rtl/xcorr/kl_xc_pkg.sv" -match "*LISTEN_NS*"

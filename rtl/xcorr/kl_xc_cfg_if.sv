@@ -26,19 +26,40 @@ interface kl_xc_cfg_if #(
 
   // Monitor settings
   logic [MON_WINDOW_W-1:0] mon_window;
-  logic [ MON_RATIO_W-1:0] mon_ratio;
+  logic [     MON_K_W-1:0] mon_k;
   logic [   MON_MIN_W-1:0] mon_min;
 
   modport regs(
-      output code_en_q, output code_en_d, output span_q, output span_d, output mon_en_q,
-      output seq_clear, output table_we, output table_waddr, output table_wdata,
-      output table_raddr, input table_rdata, input seq_index, input next_delay,
-      output mon_window, output mon_ratio, output mon_min
+      output code_en_q,
+      output code_en_d,
+      output span_q,
+      output span_d,
+      output mon_en_q,
+      output seq_clear,
+      output table_we,
+      output table_waddr,
+      output table_wdata,
+      output table_raddr,
+      input table_rdata,
+      input seq_index,
+      input next_delay,
+      output mon_window,
+      output mon_k,
+      output mon_min
   );
   modport seq(
-      input code_en_q, input code_en_d, input span_d, input seq_clear, input table_we,
-      input table_waddr, input table_wdata, input table_raddr, output table_rdata,
-      output seq_index, output next_delay
+      input code_en_q,
+      input code_en_d,
+      input span_q,
+      input span_d,
+      input seq_clear,
+      input table_we,
+      input table_waddr,
+      input table_wdata,
+      input table_raddr,
+      output table_rdata,
+      output seq_index,
+      output next_delay
   );
-  modport mon(input span_q, input mon_en_q, input mon_window, input mon_ratio, input mon_min);
+  modport mon(input span_q, input mon_en_q, input mon_window, input mon_k, input mon_min);
 endinterface

@@ -1,6 +1,6 @@
 // De-hop lane of the correlator.
 // The event is registered, then its shot's delay is subtracted and the result compared in the
-// second stage, where the monitor and the counters see it. The third stage drives the lane toward
+// second stage, where the counters see it. The monitor takes the raw event of the second stage. The third stage drives the lane toward
 // kl_top: a parity error passes untouched, an event before our pulse is dropped, and every other
 // event leaves with its de-hopped time and fresh even parity.
 module kl_xc_lane
@@ -15,9 +15,8 @@ module kl_xc_lane
     output logic              [XC_TS_W-1:0] time_o,
     output logic                            parity_o,
            kl_xc_shot_if.lane               shot,
-    output logic                            good_o,
+    output logic                            event_o,
     output logic              [XC_TS_W-1:0] raw_time_o,
-    output logic              [XC_TS_W-1:0] dehop_time_o,
     output logic                            fwd_o,
     output logic                            early_o
 );
@@ -104,14 +103,13 @@ module kl_xc_lane
     end
   end
 
-  assign valid_o      = valid_out_q;
-  assign time_o       = time_out_q;
-  assign parity_o     = parity_out_q;
+  assign valid_o    = valid_out_q;
+  assign time_o     = time_out_q;
+  assign parity_o   = parity_out_q;
 
-  assign good_o       = forward & ~parity_error_q;
-  assign raw_time_o   = raw_time_q;
-  assign dehop_time_o = dehop_time_q;
-  assign fwd_o        = forward;
-  assign early_o      = event_q & early_q;
+  assign event_o    = event_q;
+  assign raw_time_o = raw_time_q;
+  assign fwd_o      = forward;
+  assign early_o    = event_q & early_q;
 
 endmodule

@@ -3,29 +3,53 @@ interface kl_xc_mon_if;
   import kl_xc_pkg::*;
 
   // High in the cycle before the edge at which the latches below change
-  logic                   window_done;
-  logic                   flag_now;
+  logic                    window_done;
+  logic                    flag_now;
+  logic                    undecided_now;
 
   // Latches of the last window
-  logic [  MON_CNT_W-1:0] raw_peak;
-  logic [  MON_BIN_W-1:0] raw_bin;
-  logic [  MON_CNT_W-1:0] dehop_peak;
-  logic [  MON_BIN_W-1:0] dehop_bin;
-  logic [MON_TOTAL_W-1:0] raw_total;
-  logic [MON_TOTAL_W-1:0] dehop_total;
-  logic [  MON_CNT_W-1:0] raw_excess;
-  logic [  MON_CNT_W-1:0] dehop_excess;
-  logic                   flag;
-  logic                   window_open;
+  logic [   MON_CNT_W-1:0] peak;
+  logic [   MON_BIN_W-1:0] peak_bin;
+  logic [   MON_CNT_W-1:0] mean;
+  logic [   MON_CNT_W-1:0] excess;
+  logic [ MON_TOTAL_W-1:0] total_a;
+  logic [ MON_TOTAL_W-1:0] total_b;
+  logic [MON_WINDOW_W-1:0] shots_a;
+  logic [MON_WINDOW_W-1:0] shots_b;
+  logic                    flag;
+  logic                    undecided;
+  logic                    window_open;
 
   modport mon(
-      output window_done, output flag_now, output raw_peak, output raw_bin, output dehop_peak,
-      output dehop_bin, output raw_total, output dehop_total, output raw_excess,
-      output dehop_excess, output flag, output window_open
+      output window_done,
+      output flag_now,
+      output undecided_now,
+      output peak,
+      output peak_bin,
+      output mean,
+      output excess,
+      output total_a,
+      output total_b,
+      output shots_a,
+      output shots_b,
+      output flag,
+      output undecided,
+      output window_open
   );
   modport regs(
-      input window_done, input flag_now, input raw_peak, input raw_bin, input dehop_peak,
-      input dehop_bin, input raw_total, input dehop_total, input raw_excess, input dehop_excess,
-      input flag, input window_open
+      input window_done,
+      input flag_now,
+      input undecided_now,
+      input peak,
+      input peak_bin,
+      input mean,
+      input excess,
+      input total_a,
+      input total_b,
+      input shots_a,
+      input shots_b,
+      input flag,
+      input undecided,
+      input window_open
   );
 endinterface

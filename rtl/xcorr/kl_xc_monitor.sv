@@ -1,13 +1,14 @@
-// Interference monitor: raw-time and de-hopped-time histograms of 64 coarse bins over a window of
-// shots, fed with at most one event per cycle, picked round-robin over the lanes. A sample is
-// registered, its bins are incremented one stage later and the running peaks follow in the stage
-// after that. A window-start mark travels with the samples and clears each stage as it passes, so
-// the old window drains while the new one fills. At a window end the totals are copied, and the
-// means, excesses, ratio product and flag follow over three more stages.
+// Interference monitor: raw-time histograms of 16 ns bins for the two shot sets of a window, fed
+// with every valid event of every lane. The window rules run on the strobe of the lanes' second
+// stage, the bin counters follow two stages later, and at a window's end the search tree takes the
+// per-bin minima while the counters start the next window. The mean, the excess and the squared
+// flag terms follow in four more stages, and the results latch at a fixed edge after the window's
+// end, so windows that end at consecutive strobes are each reported in turn.
 module kl_xc_monitor
   import kl_xc_pkg::*;
 #(
-    parameter int LANES = 16
+    parameter int LANES = 16,
+    parameter int BINS  = MON_BINS
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -16,37 +17,55 @@ module kl_xc_monitor
           kl_xc_sample_if.mon sample,
           kl_xc_mon_if.mon    result
 );
-  localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int LIMIT_W = XC_TS_W + 1;
-  localparam logic [LIMIT_W-1:0] LISTEN_TS = LIMIT_W'(LISTEN_NS << DELAY_SHIFT);
-  localparam int RECIP_SHIFT = 16;
-  localparam int DEHOP_MEAN_SHIFT = 6;
-  localparam int PRODUCT_W = MON_TOTAL_W + MON_RECIP_W;
-  localparam int MEAN_W = PRODUCT_W - RECIP_SHIFT;
-  localparam int DEHOP_MEAN_W = MON_TOTAL_W - DEHOP_MEAN_SHIFT;
-  localparam int SCALED_W = MON_CNT_W + MON_RATIO_W;
-  localparam int RATIO_FRAC = 4;
-  localparam logic [MON_CNT_W-1:0] CNT_MAX = '1;
-  localparam logic [MON_TOTAL_W-1:0] TOTAL_MAX = '1;
+  localparam int USED_W = MON_BIN_W + 1;
+  localparam int K_SQUARE_W = 2 * MON_K_W;
+  localparam int SQUARE_W = 2 * MON_CNT_W;
+  localparam int ROOT_SHIFT = 2 * MON_K_FRAC;
+  localparam int SCALED_W = K_SQUARE_W + MON_CNT_W;
+  localparam int RECIP_HALF_W = MON_RECIP_W / 2;
+  localparam int PRODUCT_W = MON_SUM_W + RECIP_HALF_W;
+  localparam int MEAN_SUM_W = MON_SUM_W + MON_RECIP_W;
+  localparam int QUARTER_SHIFT = 2;
 
-  function automatic logic [LANE_W-1:0] lowest_lane(input logic [LANES-1:0] lanes);
-    logic [LANE_W-1:0] lane;
-    lane = '0;
-    for (int index = LANES - 1; index >= 0; index--) begin
-      if (lanes[index]) begin
-        lane = LANE_W'(index);
-      end
-    end
-    return lane;
-  endfunction
+  // Settings at the window's end, and what the window hands to the search
+  typedef struct packed {
+    logic [MON_K_W-1:0]      k;
+    logic [MON_MIN_W-1:0]    min;
+    logic [SPAN_W-1:0]       span;
+    logic [MON_WINDOW_W-1:0] length;
+  } settings_t;
 
-  function automatic logic [MON_CNT_W-1:0] count_up(input logic [MON_CNT_W-1:0] count);
-    return (count == CNT_MAX) ? count : count + 1'b1;
-  endfunction
+  typedef struct packed {
+    logic [K_SQUARE_W-1:0]   k_square;
+    logic [MON_MIN_W-1:0]    min;
+    logic [SPAN_W-1:0]       span;
+    logic [MON_WINDOW_W-1:0] length;
+  } scaled_settings_t;
 
-  function automatic logic [MON_TOTAL_W-1:0] total_up(input logic [MON_TOTAL_W-1:0] total,
-                                                      input logic add);
-    return (add && (total != TOTAL_MAX)) ? total + 1'b1 : total;
+  typedef struct packed {
+    logic [MON_TOTAL_W-1:0]  total_a;
+    logic [MON_TOTAL_W-1:0]  total_b;
+    logic [MON_WINDOW_W-1:0] shots_a;
+    logic [MON_WINDOW_W-1:0] shots_b;
+    logic                    undecided;
+    logic [K_SQUARE_W-1:0]   k_square;
+    logic [MON_MIN_W-1:0]    min;
+    logic [SPAN_W-1:0]       span;
+  } window_t;
+
+  // Fields that go to the latches unchanged
+  typedef struct packed {
+    logic [MON_CNT_W-1:0]    peak;
+    logic [MON_BIN_W-1:0]    bin;
+    logic [MON_TOTAL_W-1:0]  total_a;
+    logic [MON_TOTAL_W-1:0]  total_b;
+    logic [MON_WINDOW_W-1:0] shots_a;
+    logic [MON_WINDOW_W-1:0] shots_b;
+    logic                    undecided;
+  } outcome_t;
+
+  function automatic logic [USED_W-1:0] bins_used(input logic [SPAN_W-1:0] span);
+    return (mon_bins_used(span) > USED_W'(BINS)) ? USED_W'(BINS) : mon_bins_used(span);
   endfunction
 
   // Window state
@@ -57,89 +76,6 @@ module kl_xc_monitor
   logic                    window_start;
   logic                    taking;
 
-  // Lane pick
-  logic [      SPAN_W-1:0] span;
-  logic [     LIMIT_W-1:0] raw_limit;
-  logic [       LANES-1:0] eligible;
-  logic [       LANES-1:0] ahead;
-  logic                    pick;
-  logic [      LANE_W-1:0] pick_lane;
-  logic [      LANE_W-1:0] pointer_q;
-  logic [   MON_BIN_W-1:0] pick_raw_bin;
-  logic [     XC_TS_W-1:0] pick_dehop;
-
-  // Stage 1, sample
-  logic                    sample_valid_q;
-  logic                    sample_start_q;
-  logic [   MON_BIN_W-1:0] sample_raw_bin_q;
-  logic                    sample_dehop_valid_q;
-  logic [   MON_BIN_W-1:0] sample_dehop_bin_q;
-  logic                    sample_end_q;
-  logic [ MON_RECIP_W-1:0] end_recip_q;
-  logic [ MON_RATIO_W-1:0] end_ratio_q;
-  logic [   MON_MIN_W-1:0] end_min_q;
-
-  // Stage 2, bins and totals
-  logic [   MON_CNT_W-1:0] raw_hist_q           [MON_BINS];
-  logic [   MON_CNT_W-1:0] dehop_hist_q         [MON_BINS];
-  logic [ MON_TOTAL_W-1:0] raw_total_q;
-  logic [ MON_TOTAL_W-1:0] dehop_total_q;
-  logic [   MON_CNT_W-1:0] raw_base;
-  logic [   MON_CNT_W-1:0] dehop_base;
-  logic                    count_valid_q;
-  logic                    count_start_q;
-  logic [   MON_BIN_W-1:0] count_raw_bin_q;
-  logic [   MON_CNT_W-1:0] count_raw_q;
-  logic                    count_dehop_valid_q;
-  logic [   MON_BIN_W-1:0] count_dehop_bin_q;
-  logic [   MON_CNT_W-1:0] count_dehop_q;
-
-  // Stage 3, peaks
-  logic [   MON_CNT_W-1:0] raw_peak_q;
-  logic [   MON_BIN_W-1:0] raw_peak_bin_q;
-  logic [   MON_CNT_W-1:0] dehop_peak_q;
-  logic [   MON_BIN_W-1:0] dehop_peak_bin_q;
-  logic [   MON_CNT_W-1:0] raw_peak_base;
-  logic [   MON_BIN_W-1:0] raw_peak_bin_base;
-  logic [   MON_CNT_W-1:0] dehop_peak_base;
-  logic [   MON_BIN_W-1:0] dehop_peak_bin_base;
-
-  // Window end: totals, means and the de-hopped excess, raw excess and ratio product
-  logic                    total_valid_q;
-  logic [ MON_TOTAL_W-1:0] total_raw_q;
-  logic [ MON_TOTAL_W-1:0] total_dehop_q;
-  logic [ MON_RECIP_W-1:0] total_recip_q;
-  logic [ MON_RATIO_W-1:0] total_ratio_q;
-  logic [   MON_MIN_W-1:0] total_min_q;
-  logic [DEHOP_MEAN_W-1:0] dehop_mean;
-
-  logic                    mean_valid_q;
-  logic [   PRODUCT_W-1:0] raw_product;
-  logic [      MEAN_W-1:0] mean_raw_q;
-  logic [   MON_CNT_W-1:0] mean_dehop_excess_q;
-  logic [   MON_CNT_W-1:0] mean_raw_peak_q;
-  logic [   MON_BIN_W-1:0] mean_raw_bin_q;
-  logic [   MON_CNT_W-1:0] mean_dehop_peak_q;
-  logic [   MON_BIN_W-1:0] mean_dehop_bin_q;
-  logic [ MON_TOTAL_W-1:0] mean_raw_total_q;
-  logic [ MON_TOTAL_W-1:0] mean_dehop_total_q;
-  logic [ MON_RATIO_W-1:0] mean_ratio_q;
-  logic [   MON_MIN_W-1:0] mean_min_q;
-
-  logic                    scale_valid_q;
-  logic [    SCALED_W-1:0] scale_dehop_q;
-  logic [   MON_CNT_W-1:0] scale_raw_excess_q;
-  logic [   MON_CNT_W-1:0] scale_dehop_excess_q;
-  logic [   MON_CNT_W-1:0] scale_raw_peak_q;
-  logic [   MON_BIN_W-1:0] scale_raw_bin_q;
-  logic [   MON_CNT_W-1:0] scale_dehop_peak_q;
-  logic [   MON_BIN_W-1:0] scale_dehop_bin_q;
-  logic [ MON_TOTAL_W-1:0] scale_raw_total_q;
-  logic [ MON_TOTAL_W-1:0] scale_dehop_total_q;
-  logic [   MON_MIN_W-1:0] scale_min_q;
-  logic                    flag;
-
-  // Window rules
   // The strobe that would be shot WINDOW + 1 ends the window and opens the next one, and its own
   // events already count in the new window.
   assign window_end = cfg.mon_en_q && open_q && shot.strobe_s2 && (shots_q == length_q);
@@ -162,249 +98,302 @@ module kl_xc_monitor
     end
   end
 
-  // Lanes that may give a sample
-  assign span = span_clamp(cfg.span_q);
-  assign raw_limit = LISTEN_TS + (LIMIT_W'(1) << (span + SPAN_W'(DELAY_SHIFT)));
+  // Events that count: every valid event of a lane in a bin in use, while a window takes them
+  logic [USED_W-1:0]                used_now;
+  logic [ LANES-1:0][MON_BIN_W-1:0] lane_bin;
+  logic [ LANES-1:0]                lane_hit;
+
+  assign used_now = bins_used(cfg.span_q);
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      eligible[lane] = sample.good[lane] && ({1'b0, sample.raw_time[lane]} < raw_limit);
-      ahead[lane]    = eligible[lane] && (LANE_W'(lane) >= pointer_q);
+      lane_bin[lane] = sample.raw_time[lane][XC_TS_W-1-:MON_BIN_W];
+      lane_hit[lane] = taking && sample.valid[lane] && ({1'b0, lane_bin[lane]} < used_now);
     end
   end
 
-  // Round robin from the pointer
-  assign pick = taking && (eligible != '0);
-  assign pick_lane = (ahead != '0) ? lowest_lane(ahead) : lowest_lane(eligible);
-  assign pick_raw_bin = sample.raw_time[pick_lane][XC_TS_W-1-:MON_BIN_W];
-  assign pick_dehop = sample.dehop_time[pick_lane];
+  // Capture stage
+  logic      [LANES-1:0]                hit_q;
+  logic      [LANES-1:0][MON_BIN_W-1:0] bin_q;
+  logic                                 set_q;
+  logic                                 start_q;
+  logic                                 strobe_q;
+  logic                                 end_q;
+  settings_t                            end_settings_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pointer_q <= '0;
-    end else if (pick) begin
-      pointer_q <= (pick_lane == LANE_W'(LANES - 1)) ? '0 : pick_lane + 1'b1;
-    end
-  end
-
-  // Stage 1
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sample_valid_q <= 1'b0;
-      sample_start_q <= 1'b0;
-      sample_end_q   <= 1'b0;
+      hit_q    <= '0;
+      set_q    <= 1'b0;
+      start_q  <= 1'b0;
+      strobe_q <= 1'b0;
+      end_q    <= 1'b0;
     end else begin
-      sample_valid_q <= pick;
-      sample_start_q <= window_start;
-      sample_end_q   <= window_end;
+      hit_q    <= lane_hit;
+      set_q    <= shot.set_s2;
+      start_q  <= window_start;
+      strobe_q <= taking && shot.strobe_s2;
+      end_q    <= window_end;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick) begin
-      sample_raw_bin_q     <= pick_raw_bin;
-      sample_dehop_valid_q <= !pick_dehop[XC_TS_W-1];
-      sample_dehop_bin_q   <= pick_dehop[XC_TS_W-2-:MON_BIN_W];
-    end
+    bin_q <= lane_bin;
   end
 
-  // Settings as they stand at the window's end
   always_ff @(posedge clk) begin
     if (window_end) begin
-      end_recip_q <= mon_recip(cfg.span_q);
-      end_ratio_q <= cfg.mon_ratio;
-      end_min_q   <= cfg.mon_min;
+      end_settings_q <= '{k: cfg.mon_k, min: cfg.mon_min, span: cfg.span_q, length: length_q};
     end
   end
 
-  // Stage 2: one increment per histogram, on a cleared histogram at a window start
-  assign raw_base   = sample_start_q ? '0 : raw_hist_q[sample_raw_bin_q];
-  assign dehop_base = sample_start_q ? '0 : dehop_hist_q[sample_dehop_bin_q];
+  // Bin counters
+  logic                                   hist_end;
+  logic [        BINS-1:0][MON_CNT_W-1:0] count_a;
+  logic [        BINS-1:0][MON_CNT_W-1:0] count_b;
+  logic [ MON_TOTAL_W-1:0]                total_a;
+  logic [ MON_TOTAL_W-1:0]                total_b;
+  logic [MON_WINDOW_W-1:0]                shots_a;
+  logic [MON_WINDOW_W-1:0]                shots_b;
+
+  kl_xc_mon_hist #(
+      .LANES(LANES),
+      .BINS (BINS)
+  ) u_hist (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .hit_i    (hit_q),
+      .bin_i    (bin_q),
+      .set_i    (set_q),
+      .start_i  (start_q),
+      .strobe_i (strobe_q),
+      .end_i    (end_q),
+      .end_o    (hist_end),
+      .count_a_o(count_a),
+      .count_b_o(count_b),
+      .total_a_o(total_a),
+      .total_b_o(total_b),
+      .shots_a_o(shots_a),
+      .shots_b_o(shots_b)
+  );
+
+  // Settings beside the counter stage, with K squared
+  scaled_settings_t scaled_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || sample_start_q) begin
-      for (int bin = 0; bin < MON_BINS; bin++) begin
-        raw_hist_q[bin]   <= '0;
-        dehop_hist_q[bin] <= '0;
-      end
-    end
-    if (rst_n && sample_valid_q) begin
-      raw_hist_q[sample_raw_bin_q] <= count_up(raw_base);
-      if (sample_dehop_valid_q) begin
-        dehop_hist_q[sample_dehop_bin_q] <= count_up(dehop_base);
-      end
+    if (end_q) begin
+      scaled_q <= '{
+          k_square: K_SQUARE_W'(end_settings_q.k) * K_SQUARE_W'(end_settings_q.k),
+          min: end_settings_q.min,
+          span: end_settings_q.span,
+          length: end_settings_q.length
+      };
     end
   end
+
+  // Search over the minima
+  // A window is undecided when either set has fewer than a quarter of its shots.
+  window_t                    window;
+  window_t                    searched;
+  logic                       search_done;
+  logic    [   MON_CNT_W-1:0] peak;
+  logic    [   MON_BIN_W-1:0] peak_bin;
+  logic    [   MON_SUM_W-1:0] sum;
+  logic    [MON_WINDOW_W-1:0] fewest_shots;
+  logic                       undecided;
+
+  assign fewest_shots = (shots_b < shots_a) ? shots_b : shots_a;
+  assign undecided = {fewest_shots, QUARTER_SHIFT'(0)}
+      < (MON_WINDOW_W + QUARTER_SHIFT)'(scaled_q.length);
+
+  assign window = '{
+          total_a: total_a,
+          total_b: total_b,
+          shots_a: shots_a,
+          shots_b: shots_b,
+          undecided: undecided,
+          k_square: scaled_q.k_square,
+          min: scaled_q.min,
+          span: scaled_q.span
+      };
+
+  kl_xc_mon_search #(
+      .BINS     (BINS),
+      .PAYLOAD_W($bits(window_t))
+  ) u_search (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .capture_i  (hist_end),
+      .bins_used_i(bins_used(scaled_q.span)),
+      .count_a_i  (count_a),
+      .count_b_i  (count_b),
+      .payload_i  (window),
+      .done_o     (search_done),
+      .peak_o     (peak),
+      .bin_o      (peak_bin),
+      .sum_o      (sum),
+      .payload_o  (searched)
+  );
+
+  // Mean: the sum times the reciprocal of the bin count, in two half products
+  logic     [MON_RECIP_W-1:0] recip;
+  logic                       product_valid_q;
+  logic     [  PRODUCT_W-1:0] product_low_q;
+  logic     [  PRODUCT_W-1:0] product_high_q;
+  outcome_t                   product_outcome_q;
+  logic     [ K_SQUARE_W-1:0] product_k_square_q;
+  logic     [  MON_MIN_W-1:0] product_min_q;
+
+  assign recip = mon_recip(searched.span);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      raw_total_q   <= '0;
-      dehop_total_q <= '0;
+      product_valid_q <= 1'b0;
     end else begin
-      raw_total_q <= total_up(sample_start_q ? '0 : raw_total_q, sample_valid_q);
-      dehop_total_q <= total_up(
-          sample_start_q ? '0 : dehop_total_q, sample_valid_q && sample_dehop_valid_q
-      );
+      product_valid_q <= search_done;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      count_valid_q       <= 1'b0;
-      count_dehop_valid_q <= 1'b0;
-      count_start_q       <= 1'b0;
-    end else begin
-      count_valid_q       <= sample_valid_q;
-      count_dehop_valid_q <= sample_valid_q && sample_dehop_valid_q;
-      count_start_q       <= sample_start_q;
+    if (search_done) begin
+      product_low_q <= sum * PRODUCT_W'(recip[RECIP_HALF_W-1:0]);
+      product_high_q <= sum * PRODUCT_W'(recip[MON_RECIP_W-1:RECIP_HALF_W]);
+      product_outcome_q <= '{
+          peak: peak,
+          bin: peak_bin,
+          total_a: searched.total_a,
+          total_b: searched.total_b,
+          shots_a: searched.shots_a,
+          shots_b: searched.shots_b,
+          undecided: searched.undecided
+      };
+      product_k_square_q <= searched.k_square;
+      product_min_q <= searched.min;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (sample_valid_q) begin
-      count_raw_bin_q   <= sample_raw_bin_q;
-      count_raw_q       <= count_up(raw_base);
-      count_dehop_bin_q <= sample_dehop_bin_q;
-      count_dehop_q     <= count_up(dehop_base);
-    end
-  end
+  logic     [MEAN_SUM_W-1:0] mean_sum;
+  logic                      mean_valid_q;
+  logic     [ MON_CNT_W-1:0] mean_q;
+  outcome_t                  mean_outcome_q;
+  logic     [K_SQUARE_W-1:0] mean_k_square_q;
+  logic     [ MON_MIN_W-1:0] mean_min_q;
 
-  // Stage 3: a peak moves only when a count rises above it
-  assign raw_peak_base = count_start_q ? '0 : raw_peak_q;
-  assign raw_peak_bin_base = count_start_q ? '0 : raw_peak_bin_q;
-  assign dehop_peak_base = count_start_q ? '0 : dehop_peak_q;
-  assign dehop_peak_bin_base = count_start_q ? '0 : dehop_peak_bin_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      raw_peak_q       <= '0;
-      raw_peak_bin_q   <= '0;
-      dehop_peak_q     <= '0;
-      dehop_peak_bin_q <= '0;
-    end else begin
-      if (count_valid_q && (count_raw_q > raw_peak_base)) begin
-        raw_peak_q     <= count_raw_q;
-        raw_peak_bin_q <= count_raw_bin_q;
-      end else begin
-        raw_peak_q     <= raw_peak_base;
-        raw_peak_bin_q <= raw_peak_bin_base;
-      end
-      if (count_dehop_valid_q && (count_dehop_q > dehop_peak_base)) begin
-        dehop_peak_q     <= count_dehop_q;
-        dehop_peak_bin_q <= count_dehop_bin_q;
-      end else begin
-        dehop_peak_q     <= dehop_peak_base;
-        dehop_peak_bin_q <= dehop_peak_bin_base;
-      end
-    end
-  end
-
-  // Totals: final in the cycle after the end, before the new window clears them
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      total_valid_q <= 1'b0;
-    end else begin
-      total_valid_q <= sample_end_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sample_end_q) begin
-      total_raw_q   <= raw_total_q;
-      total_dehop_q <= dehop_total_q;
-      total_recip_q <= end_recip_q;
-      total_ratio_q <= end_ratio_q;
-      total_min_q   <= end_min_q;
-    end
-  end
-
-  // Raw mean and de-hopped excess: the peaks are final one cycle later than the totals
-  assign raw_product = total_raw_q * PRODUCT_W'(total_recip_q);
-  assign dehop_mean  = total_dehop_q[MON_TOTAL_W-1:DEHOP_MEAN_SHIFT];
+  assign mean_sum = MEAN_SUM_W'(product_low_q) + (MEAN_SUM_W'(product_high_q) << RECIP_HALF_W);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mean_valid_q <= 1'b0;
     end else begin
-      mean_valid_q <= total_valid_q;
+      mean_valid_q <= product_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (total_valid_q) begin
-      mean_raw_q <= raw_product[PRODUCT_W-1:RECIP_SHIFT];
-      mean_dehop_excess_q <= ({{(DEHOP_MEAN_W - MON_CNT_W) {1'b0}}, dehop_peak_q} > dehop_mean)
-          ? dehop_peak_q - MON_CNT_W'(dehop_mean) : '0;
-      mean_raw_peak_q <= raw_peak_q;
-      mean_raw_bin_q <= raw_peak_bin_q;
-      mean_dehop_peak_q <= dehop_peak_q;
-      mean_dehop_bin_q <= dehop_peak_bin_q;
-      mean_raw_total_q <= total_raw_q;
-      mean_dehop_total_q <= total_dehop_q;
-      mean_ratio_q <= total_ratio_q;
-      mean_min_q <= total_min_q;
+    if (product_valid_q) begin
+      mean_q          <= mean_sum[MON_RECIP_SHIFT+:MON_CNT_W];
+      mean_outcome_q  <= product_outcome_q;
+      mean_k_square_q <= product_k_square_q;
+      mean_min_q      <= product_min_q;
     end
   end
 
-  // Raw excess and ratio product
+  // Excess and the scaled mean
+  logic                     excess_valid_q;
+  logic     [MON_CNT_W-1:0] excess_q;
+  logic     [ SCALED_W-1:0] excess_scaled_q;
+  logic     [MON_CNT_W-1:0] excess_mean_q;
+  outcome_t                 excess_outcome_q;
+  logic     [MON_MIN_W-1:0] excess_min_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      scale_valid_q <= 1'b0;
+      excess_valid_q <= 1'b0;
     end else begin
-      scale_valid_q <= mean_valid_q;
+      excess_valid_q <= mean_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (mean_valid_q) begin
-      scale_raw_excess_q <= ({{(MEAN_W - MON_CNT_W) {1'b0}}, mean_raw_peak_q} > mean_raw_q)
-          ? mean_raw_peak_q - MON_CNT_W'(mean_raw_q) : '0;
-      scale_dehop_q <= mean_ratio_q * mean_dehop_excess_q;
-      scale_dehop_excess_q <= mean_dehop_excess_q;
-      scale_raw_peak_q <= mean_raw_peak_q;
-      scale_raw_bin_q <= mean_raw_bin_q;
-      scale_dehop_peak_q <= mean_dehop_peak_q;
-      scale_dehop_bin_q <= mean_dehop_bin_q;
-      scale_raw_total_q <= mean_raw_total_q;
-      scale_dehop_total_q <= mean_dehop_total_q;
-      scale_min_q <= mean_min_q;
+      excess_q <= (mean_outcome_q.peak > mean_q) ? mean_outcome_q.peak - mean_q : '0;
+      excess_scaled_q <= SCALED_W'(mean_k_square_q) * SCALED_W'(mean_q);
+      excess_mean_q <= mean_q;
+      excess_outcome_q <= mean_outcome_q;
+      excess_min_q <= mean_min_q;
     end
   end
 
-  // Flag and latches
-  assign flag = (scale_raw_excess_q > scale_min_q)
-      && ({{(SCALED_W - MON_CNT_W - RATIO_FRAC) {1'b0}}, scale_raw_excess_q, RATIO_FRAC'(0)}
-          > scale_dehop_q);
+  // Squared excess and the minimum test
+  logic                     square_valid_q;
+  logic     [ SQUARE_W-1:0] square_q;
+  logic                     over_min_q;
+  logic     [ SCALED_W-1:0] square_scaled_q;
+  logic     [MON_CNT_W-1:0] square_excess_q;
+  logic     [MON_CNT_W-1:0] square_mean_q;
+  outcome_t                 square_outcome_q;
+  logic                     root_pass;
+  logic                     flag;
 
-  assign result.window_done = scale_valid_q;
-  assign result.flag_now = scale_valid_q && flag;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      square_valid_q <= 1'b0;
+    end else begin
+      square_valid_q <= excess_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (excess_valid_q) begin
+      square_q         <= excess_q * excess_q;
+      over_min_q       <= excess_q > excess_min_q;
+      square_scaled_q  <= excess_scaled_q;
+      square_excess_q  <= excess_q;
+      square_mean_q    <= excess_mean_q;
+      square_outcome_q <= excess_outcome_q;
+    end
+  end
+
+  // K is UQ4.4, so K squared carries eight fraction bits that the squared excess gains here
+  assign root_pass = {square_q, ROOT_SHIFT'(0)} > (SQUARE_W + ROOT_SHIFT)'(square_scaled_q);
+  assign flag = !square_outcome_q.undecided && over_min_q && root_pass;
+
+  // Latches
+  assign result.window_done = square_valid_q;
+  assign result.flag_now = square_valid_q && flag;
+  assign result.undecided_now = square_valid_q && square_outcome_q.undecided;
   assign result.window_open = open_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      result.raw_peak     <= '0;
-      result.raw_bin      <= '0;
-      result.dehop_peak   <= '0;
-      result.dehop_bin    <= '0;
-      result.raw_total    <= '0;
-      result.dehop_total  <= '0;
-      result.raw_excess   <= '0;
-      result.dehop_excess <= '0;
-      result.flag         <= 1'b0;
-    end else if (scale_valid_q) begin
-      result.raw_peak     <= scale_raw_peak_q;
-      result.raw_bin      <= scale_raw_bin_q;
-      result.dehop_peak   <= scale_dehop_peak_q;
-      result.dehop_bin    <= scale_dehop_bin_q;
-      result.raw_total    <= scale_raw_total_q;
-      result.dehop_total  <= scale_dehop_total_q;
-      result.raw_excess   <= scale_raw_excess_q;
-      result.dehop_excess <= scale_dehop_excess_q;
-      result.flag         <= flag;
+      result.peak      <= '0;
+      result.peak_bin  <= '0;
+      result.mean      <= '0;
+      result.excess    <= '0;
+      result.total_a   <= '0;
+      result.total_b   <= '0;
+      result.shots_a   <= '0;
+      result.shots_b   <= '0;
+      result.flag      <= 1'b0;
+      result.undecided <= 1'b0;
+    end else if (square_valid_q) begin
+      result.peak      <= square_outcome_q.peak;
+      result.peak_bin  <= square_outcome_q.bin;
+      result.mean      <= square_mean_q;
+      result.excess    <= square_excess_q;
+      result.total_a   <= square_outcome_q.total_a;
+      result.total_b   <= square_outcome_q.total_b;
+      result.shots_a   <= square_outcome_q.shots_a;
+      result.shots_b   <= square_outcome_q.shots_b;
+      result.flag      <= flag;
+      result.undecided <= square_outcome_q.undecided;
     end
   end
 
-  logic unused_product;
-  assign unused_product = ^raw_product[RECIP_SHIFT-1:0];
+  // The fraction bits of the mean, and its top bits, which stay zero
+  logic unused_mean;
+  assign unused_mean = ^{
+    mean_sum[MON_RECIP_SHIFT-1:0], mean_sum[MEAN_SUM_W-1:MON_RECIP_SHIFT+MON_CNT_W]
+  };
 
 endmodule

@@ -36,7 +36,8 @@ module kl_xc_regs #(
   localparam int STATUS_DELAY_LO = 8;
   localparam int STATUS_WINDOW_OPEN = 20;
   localparam int STATUS_FLAG = 21;
-  localparam int BIN_LO = 16;
+  localparam int STATUS_UNDECIDED = 22;
+  localparam int HIGH_HALF_LO = 16;
 
   // Word address and decode
   typedef struct packed {
@@ -60,8 +61,8 @@ module kl_xc_regs #(
       unique case (offset)
         XC_CTRL, XC_IRQ_STATUS, XC_IRQ_ENABLE, XC_MON_CFG:
         result = '{mapped: 1'b1, writable: 1'b1};
-        XC_STATUS, XC_SHOT_COUNT, XC_MON_COUNT, XC_MON_RAW, XC_MON_DEHOP, XC_MON_RAW_TOTAL,
-        XC_MON_DEHOP_TOTAL, XC_MON_EXCESS:
+        XC_STATUS, XC_SHOT_COUNT, XC_MON_COUNT, XC_MON_PEAK, XC_MON_MEAN, XC_MON_TOTAL_A,
+        XC_MON_TOTAL_B, XC_MON_SHOTS:
         result.mapped = 1'b1;
         default: ;
       endcase
@@ -151,7 +152,7 @@ module kl_xc_regs #(
           mon_en_q  <= pwdata_i[CTRL_MON_EN];
           span_q    <= pwdata_i[CTRL_SPAN_LO+:SPAN_W];
         end
-        XC_MON_CFG:    mon_cfg_q <= pwdata_i;
+        XC_MON_CFG:    mon_cfg_q <= pwdata_i & MON_CFG_MASK;
         XC_IRQ_ENABLE: irq_enable_q <= pwdata_i[XC_IRQ_W-1:0];
         default:       ;
       endcase
@@ -170,8 +171,8 @@ module kl_xc_regs #(
   assign cfg.table_wdata = pwdata_i[DELAY_W-1:0];
   assign cfg.table_raddr = INDEX_W'(word_q);
   assign cfg.mon_window = mon_cfg_q[MON_WINDOW_W-1:0];
-  assign cfg.mon_ratio = mon_cfg_q[MON_WINDOW_W+:MON_RATIO_W];
-  assign cfg.mon_min = mon_cfg_q[XC_DATA_W-1-:MON_MIN_W];
+  assign cfg.mon_k = mon_cfg_q[MON_CFG_K_LO+:MON_K_W];
+  assign cfg.mon_min = mon_cfg_q[MON_CFG_MIN_LO+:MON_MIN_W];
 
   // Statistics
   logic [LANES-1:0] fwd_reach;
@@ -225,6 +226,7 @@ module kl_xc_regs #(
     irq_set[IRQ_WINDOW]       = mon.window_done;
     irq_set[IRQ_SATURATION]   = counter_reach && !stat_clear;
     irq_set[IRQ_EARLY]        = stat.early != '0;
+    irq_set[IRQ_UNDECIDED]    = mon.undecided_now;
   end
 
   assign irq_clear = (write_ok && (offset == XC_IRQ_STATUS)) ? pwdata_i[XC_IRQ_W-1:0] : '0;
@@ -269,24 +271,28 @@ module kl_xc_regs #(
           read_value[STATUS_DELAY_LO+:DELAY_W] = cfg.next_delay;
           read_value[STATUS_WINDOW_OPEN]       = mon.window_open;
           read_value[STATUS_FLAG]              = mon.flag;
+          read_value[STATUS_UNDECIDED]         = mon.undecided;
         end
-        XC_IRQ_STATUS:      read_value = XC_DATA_W'(irq_status_q);
-        XC_IRQ_ENABLE:      read_value = XC_DATA_W'(irq_enable_q);
-        XC_MON_CFG:         read_value = mon_cfg_q;
-        XC_SHOT_COUNT:      read_value = XC_DATA_W'(shot_count_q);
-        XC_MON_COUNT:       read_value = {flagged_count_q, window_count_q};
-        XC_MON_RAW: begin
-          read_value[MON_CNT_W-1:0]     = mon.raw_peak;
-          read_value[BIN_LO+:MON_BIN_W] = mon.raw_bin;
+        XC_IRQ_STATUS:  read_value = XC_DATA_W'(irq_status_q);
+        XC_IRQ_ENABLE:  read_value = XC_DATA_W'(irq_enable_q);
+        XC_MON_CFG:     read_value = mon_cfg_q;
+        XC_SHOT_COUNT:  read_value = XC_DATA_W'(shot_count_q);
+        XC_MON_COUNT:   read_value = {flagged_count_q, window_count_q};
+        XC_MON_PEAK: begin
+          read_value[MON_CNT_W-1:0]           = mon.peak;
+          read_value[HIGH_HALF_LO+:MON_BIN_W] = mon.peak_bin;
         end
-        XC_MON_DEHOP: begin
-          read_value[MON_CNT_W-1:0]     = mon.dehop_peak;
-          read_value[BIN_LO+:MON_BIN_W] = mon.dehop_bin;
+        XC_MON_MEAN: begin
+          read_value[MON_CNT_W-1:0]           = mon.mean;
+          read_value[HIGH_HALF_LO+:MON_CNT_W] = mon.excess;
         end
-        XC_MON_RAW_TOTAL:   read_value = XC_DATA_W'(mon.raw_total);
-        XC_MON_DEHOP_TOTAL: read_value = XC_DATA_W'(mon.dehop_total);
-        XC_MON_EXCESS:      read_value = {mon.dehop_excess, mon.raw_excess};
-        default:            ;
+        XC_MON_TOTAL_A: read_value = XC_DATA_W'(mon.total_a);
+        XC_MON_TOTAL_B: read_value = XC_DATA_W'(mon.total_b);
+        XC_MON_SHOTS: begin
+          read_value[MON_WINDOW_W-1:0]           = mon.shots_a;
+          read_value[HIGH_HALF_LO+:MON_WINDOW_W] = mon.shots_b;
+        end
+        default:        ;
       endcase
     end
   end

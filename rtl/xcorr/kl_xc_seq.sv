@@ -31,6 +31,9 @@ module kl_xc_seq
   logic [      IndexW-1:0]              index_q;
   logic [     DELAY_W-1:0]              code_delay_q;
   logic [     DELAY_W-1:0]              shot_delay_q;
+  logic                                 shot_set_q;
+  logic                                 set_s2_q;
+  logic [     DELAY_W-1:0]              set_bit;
 
   logic [      IndexW-1:0]              index_d;
   logic [     DELAY_W-1:0]              entry_d;
@@ -92,12 +95,18 @@ module kl_xc_seq
     end
   end
 
-  // Shot delay, taken from the port as the driver saw it
+  // Shot delay, taken from the port as the driver saw it, and its set
+  // The port value was masked with the span as it stands now, so the set bit is the top bit of
+  // that span. A span of 1 ns gives an empty mask and every shot falls in set A.
+  assign set_bit = DELAY_W'(((DELAY_W + 1)'(1) << span_clamp(cfg.span_q)) >> 1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shot_delay_q <= '0;
+      shot_set_q   <= 1'b0;
     end else if (shot_strobe_i) begin
       shot_delay_q <= code_delay_q;
+      shot_set_q   <= (code_delay_q & set_bit) != '0;
     end
   end
 
@@ -110,6 +119,7 @@ module kl_xc_seq
       id_s1_q     <= '0;
       id_s2_q     <= '0;
       id_s3_q     <= '0;
+      set_s2_q    <= 1'b0;
     end else begin
       strobe_s1_q <= shot_strobe_i;
       strobe_s2_q <= strobe_s1_q;
@@ -117,6 +127,7 @@ module kl_xc_seq
       id_s1_q     <= shot_id_i;
       id_s2_q     <= id_s1_q;
       id_s3_q     <= id_s2_q;
+      set_s2_q    <= shot_set_q;
     end
   end
 
@@ -126,6 +137,7 @@ module kl_xc_seq
 
   assign shot.delay     = shot_delay_q;
   assign shot.strobe_s2 = strobe_s2_q;
+  assign shot.set_s2    = set_s2_q;
   assign stat.shot      = strobe_s2_q;
 
   assign cfg.seq_index  = index_q;

@@ -6,6 +6,8 @@ rtl/xcorr/kl_xc_stat_if.sv
 rtl/xcorr/kl_xc_mon_if.sv
 rtl/xcorr/kl_xc_seq.sv
 rtl/xcorr/kl_xc_lane.sv
+rtl/xcorr/kl_xc_mon_hist.sv
+rtl/xcorr/kl_xc_mon_search.sv
 rtl/xcorr/kl_xc_monitor.sv
 rtl/xcorr/kl_xc_regs.sv
 rtl/xcorr/kl_xcorr.sv

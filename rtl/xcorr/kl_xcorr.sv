@@ -5,7 +5,8 @@ module kl_xcorr
   import kl_xc_pkg::*;
 #(
     parameter int LANES        = XC_LANES,
-    parameter int CODE_ENTRIES = kl_xc_pkg::CODE_ENTRIES
+    parameter int CODE_ENTRIES = kl_xc_pkg::CODE_ENTRIES,
+    parameter int MON_BINS     = kl_xc_pkg::MON_BINS
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -59,26 +60,26 @@ module kl_xcorr
   // De-hop lanes
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     kl_xc_lane u_lane (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .valid_i     (tdc_valid_i[l]),
-        .time_i      (tdc_time_i[l*XC_TS_W+:XC_TS_W]),
-        .parity_i    (tdc_parity_i[l]),
-        .valid_o     (evt_valid_o[l]),
-        .time_o      (evt_time_o[l*XC_TS_W+:XC_TS_W]),
-        .parity_o    (evt_parity_o[l]),
-        .shot        (u_shot_if),
-        .good_o      (u_sample_if.good[l]),
-        .raw_time_o  (u_sample_if.raw_time[l]),
-        .dehop_time_o(u_sample_if.dehop_time[l]),
-        .fwd_o       (u_stat_if.fwd[l]),
-        .early_o     (u_stat_if.early[l])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .valid_i   (tdc_valid_i[l]),
+        .time_i    (tdc_time_i[l*XC_TS_W+:XC_TS_W]),
+        .parity_i  (tdc_parity_i[l]),
+        .valid_o   (evt_valid_o[l]),
+        .time_o    (evt_time_o[l*XC_TS_W+:XC_TS_W]),
+        .parity_o  (evt_parity_o[l]),
+        .shot      (u_shot_if),
+        .event_o   (u_sample_if.valid[l]),
+        .raw_time_o(u_sample_if.raw_time[l]),
+        .fwd_o     (u_stat_if.fwd[l]),
+        .early_o   (u_stat_if.early[l])
     );
   end
 
   // Interference monitor
   kl_xc_monitor #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .BINS (MON_BINS)
   ) u_monitor (
       .clk   (clk),
       .rst_n (rst_n),
