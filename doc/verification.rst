@@ -507,16 +507,33 @@ the point on seeds 1 and 2.
    * - ``c_xc_ctrl_laser_stopped``
      - A ``CTRL`` write with coding on while the laser is stopped
      - ``random``, ``code_switch``, ``laser_stop``, ``span_edges``, ``reset_edges``
-   * - ``c_xc_mon_all_lanes``
-     - The monitor takes a sample while all 16 lanes offer one
-     - ``random``, ``strobe_rate``, ``mon_window``, ``reset_mid``, ``seq_corners``, ``mon_pointer``
+   * - ``c_xc_mon_all_lanes_one_bin``
+     - The monitor counts all 16 lanes into one bin at one edge
+     - not yet measured
+   * - ``c_xc_mon_bin_saturate``
+     - A monitor bin counter is driven past 4,095 and held there
+     - not yet measured
+   * - ``c_xc_mon_end_with_event``
+     - A window ends at an edge that also brings counted events, which go to the new window
+     - not yet measured
+   * - ``c_xc_mon_min_fails``
+     - A decided window fails only the ``MIN`` test (EXCESS <= ``MIN``, square-root term passing)
+     - not yet measured
+   * - ``c_xc_mon_root_fails``
+     - A decided window fails only the square-root term (EXCESS > ``MIN``)
+     - not yet measured
+   * - ``c_xc_mon_undecided``
+     - A window ends undecided
+     - not yet measured
    * - ``c_xc_mon_flag``
      - A window ends flagged
-     - ``random``, ``mon_flag``, ``mon_window``, ``irq_corners``, ``mon_pointer``, ``saturate_all``,
-       ``mon_bin_max``, ``reset_access``, ``mon_empty``
+     - not yet measured
    * - ``c_xc_mon_noflag``
-     - A window ends without a flag
-     - every test but ``shot_ids``, ``saturate`` and ``mon_flag``
+     - A decided window ends without a flag
+     - not yet measured
+   * - ``c_xc_mon_cfg_mid_window``
+     - ``MON_CFG`` is written while a window is open
+     - not yet measured
    * - ``c_xc_count_saturate``
      - A statistics counter reaches 65,535
      - ``saturate``, ``saturate_all``

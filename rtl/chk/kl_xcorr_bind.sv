@@ -33,5 +33,10 @@ bind kl_xcorr kl_xcorr_chk #(
     .table_waddr  (u_cfg_if.table_waddr),
     .table_wdata  (u_cfg_if.table_wdata),
     .seq_index    (u_cfg_if.seq_index),
-    .code_table   (u_seq.table_q)
+    .code_table   (u_seq.table_q),
+    .mon_en_q     (u_cfg_if.mon_en_q),
+    .mon_window   (u_cfg_if.mon_window),
+    .window_done  (u_mon_if.window_done),
+    .mon_total_a  (u_mon_if.total_a),
+    .mon_total_b  (u_mon_if.total_b)
 );

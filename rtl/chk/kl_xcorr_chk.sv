@@ -35,7 +35,12 @@ module kl_xcorr_chk
     input logic [$clog2(CODE_ENTRIES)-1:0]              table_waddr,
     input logic [             DELAY_W-1:0]              table_wdata,
     input logic [$clog2(CODE_ENTRIES)-1:0]              seq_index,
-    input logic [        CODE_ENTRIES-1:0][DELAY_W-1:0] code_table
+    input logic [        CODE_ENTRIES-1:0][DELAY_W-1:0] code_table,
+    input logic                                         mon_en_q,
+    input logic [        MON_WINDOW_W-1:0]              mon_window,
+    input logic                                         window_done,
+    input logic [         MON_TOTAL_W-1:0]              mon_total_a,
+    input logic [         MON_TOTAL_W-1:0]              mon_total_b
 );
 
   localparam int IndexW = $clog2(CODE_ENTRIES);
@@ -215,5 +220,130 @@ module kl_xcorr_chk
 
   a_code_off :
   assert property (@(posedge clk) rst_n |=> code_en_q || (code_delay_o == '0));
+
+  // Monitor: the set totals of every window, counted from the input ports
+  localparam int MON_INPUT_EDGES = 2;
+  localparam int MON_RESULT_EDGES = MON_LATCH_EDGES - MON_INPUT_EDGES;
+  localparam logic [MON_TOTAL_W-1:0] MON_TOTAL_MAX = '1;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [MON_TOTAL_W-1:0] total_a;
+    logic [MON_TOTAL_W-1:0] total_b;
+  } mon_totals_t;
+
+  logic                                                        shot_set_q;
+  logic                                                        strobe_set;
+  logic                                                        event_set;
+  logic        [MON_INPUT_EDGES-1:0][LANES-1:0]                mon_event_q;
+  logic        [MON_INPUT_EDGES-1:0][LANES-1:0][MON_BIN_W-1:0] mon_bin_q;
+  logic        [MON_INPUT_EDGES-1:0]                           mon_set_q;
+  logic        [MON_INPUT_EDGES-1:0]                           mon_strobe_q;
+  logic                                                        mon_strobe;
+  logic                                                        mon_open_q;
+  logic        [   MON_WINDOW_W-1:0]                           mon_shots_q;
+  logic        [   MON_WINDOW_W-1:0]                           mon_length_q;
+  logic                                                        mon_end;
+  logic                                                        mon_start;
+  logic                                                        mon_taking;
+  int unsigned                                                 mon_bins;
+  int unsigned                                                 mon_counted;
+  logic        [    MON_TOTAL_W-1:0]                           mon_sum_a_q;
+  logic        [    MON_TOTAL_W-1:0]                           mon_sum_b_q;
+  mon_totals_t                                                 mon_line_q   [MON_RESULT_EDGES];
+
+  function automatic logic [MON_TOTAL_W-1:0] mon_add(input logic [MON_TOTAL_W-1:0] total,
+                                                     input int unsigned add);
+    return (32'(total) + add > 32'(MON_TOTAL_MAX)) ? MON_TOTAL_MAX : MON_TOTAL_W'(32'(total) + add);
+  endfunction
+
+  // The set is the top bit of the fired delay within the span that masked it
+  assign strobe_set = (span_clamp(span_q) != '0) && code_delay_o[span_clamp(span_q)-1'b1];
+  assign event_set  = shot_strobe_i ? strobe_set : shot_set_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shot_set_q   <= 1'b0;
+      mon_event_q  <= '0;
+      mon_set_q    <= '0;
+      mon_strobe_q <= '0;
+    end else begin
+      if (shot_strobe_i) begin
+        shot_set_q <= strobe_set;
+      end
+      mon_event_q[0]  <= event_in;
+      mon_set_q[0]    <= event_set;
+      mon_strobe_q[0] <= shot_strobe_i;
+      for (int stage = 1; stage < MON_INPUT_EDGES; stage++) begin
+        mon_event_q[stage]  <= mon_event_q[stage-1];
+        mon_set_q[stage]    <= mon_set_q[stage-1];
+        mon_strobe_q[stage] <= mon_strobe_q[stage-1];
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      mon_bin_q[0][lane] <= time_in[lane][XC_TS_W-1-:MON_BIN_W];
+    end
+    for (int stage = 1; stage < MON_INPUT_EDGES; stage++) begin
+      mon_bin_q[stage] <= mon_bin_q[stage-1];
+    end
+  end
+
+  // Own window at the monitor edge
+  assign mon_strobe = mon_strobe_q[MON_INPUT_EDGES-1];
+  assign mon_end = mon_en_q && mon_open_q && mon_strobe && (mon_shots_q == mon_length_q);
+  assign mon_start = mon_en_q && mon_strobe && (!mon_open_q || (mon_shots_q == mon_length_q));
+  assign mon_taking = mon_en_q && (mon_open_q || mon_strobe);
+
+  always_comb begin
+    mon_bins = 128 + (((1 << span_clamp(span_q)) + 15) / 16);
+    mon_counted = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (mon_taking && mon_event_q[MON_INPUT_EDGES-1][lane]
+          && (mon_bin_q[MON_INPUT_EDGES-1][lane] < mon_bins)) begin
+        mon_counted++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mon_open_q <= 1'b0;
+      for (int stage = 0; stage < MON_RESULT_EDGES; stage++) mon_line_q[stage] <= '0;
+    end else begin
+      if (!mon_en_q) begin
+        mon_open_q <= 1'b0;
+      end else if (mon_start) begin
+        mon_open_q   <= 1'b1;
+        mon_shots_q  <= 1;
+        mon_length_q <= (mon_window == '0) ? 1 : mon_window;
+      end else if (mon_open_q && mon_strobe) begin
+        mon_shots_q <= mon_shots_q + 1'b1;
+      end
+      if (mon_start) begin
+        mon_sum_a_q <= mon_add('0, mon_set_q[MON_INPUT_EDGES-1] ? 0 : mon_counted);
+        mon_sum_b_q <= mon_add('0, mon_set_q[MON_INPUT_EDGES-1] ? mon_counted : 0);
+      end else begin
+        mon_sum_a_q <= mon_add(mon_sum_a_q, mon_set_q[MON_INPUT_EDGES-1] ? 0 : mon_counted);
+        mon_sum_b_q <= mon_add(mon_sum_b_q, mon_set_q[MON_INPUT_EDGES-1] ? mon_counted : 0);
+      end
+      mon_line_q[0] <= '{valid: mon_end, total_a: mon_sum_a_q, total_b: mon_sum_b_q};
+      for (int stage = 1; stage < MON_RESULT_EDGES; stage++) begin
+        mon_line_q[stage] <= mon_line_q[stage-1];
+      end
+    end
+  end
+
+  // Every window is reported once, at its fixed edge, with the events of its own shots, none lost
+  // or counted twice across its edges
+  a_mon_window_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_done == mon_line_q[MON_RESULT_EDGES-1].valid);
+
+  a_mon_set_totals :
+  assert property (@(posedge clk) disable iff (!rst_n) window_done |=> (mon_total_a == $past(
+      mon_line_q[MON_RESULT_EDGES-1].total_a
+  )) && (mon_total_b == $past(
+      mon_line_q[MON_RESULT_EDGES-1].total_b
+  )));
 
 endmodule

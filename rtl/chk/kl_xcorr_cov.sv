@@ -4,33 +4,49 @@ module kl_xcorr_cov
 #(
     parameter int LANES        = XC_LANES,
     parameter int CODE_ENTRIES = kl_xc_pkg::CODE_ENTRIES,
+    parameter int MON_BINS     = kl_xc_pkg::MON_BINS,
     parameter int COUNTERS     = 2 * LANES + 3
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic [               LANES-1:0]              tdc_valid_i,
-    input logic                                         shot_strobe_i,
-    input logic [               LANES-1:0]              evt_valid_o,
-    input logic [             DELAY_W-1:0]              code_delay_o,
-    input logic                                         psel_i,
-    input logic                                         penable_i,
-    input logic [               LANES-1:0]              fwd,
-    input logic [               LANES-1:0]              early,
-    input logic [               LANES-1:0]              good,
-    input logic                                         code_en_q,
-    input logic                                         code_en_d,
-    input logic [              SPAN_W-1:0]              span_q,
-    input logic                                         ctrl_write,
-    input logic                                         seq_clear,
-    input logic                                         table_we,
-    input logic [$clog2(CODE_ENTRIES)-1:0]              table_waddr,
-    input logic [$clog2(CODE_ENTRIES)-1:0]              seq_index,
-    input logic                                         sample_taken,
-    input logic                                         window_done,
-    input logic                                         flag_now,
-    input logic                                         stat_clear,
-    input logic [            COUNTERS-1:0]              count_add,
-    input logic [            COUNTERS-1:0][XC_CNT_W-1:0] count
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic [               LANES-1:0]                tdc_valid_i,
+    input logic                                           shot_strobe_i,
+    input logic [               LANES-1:0]                evt_valid_o,
+    input logic [       LANES*XC_TS_W-1:0]                evt_time_o,
+    input logic [               LANES-1:0]                evt_parity_o,
+    input logic [             DELAY_W-1:0]                code_delay_o,
+    input logic                                           psel_i,
+    input logic                                           penable_i,
+    input logic [               LANES-1:0]                fwd,
+    input logic [               LANES-1:0]                early,
+    input logic                                           code_en_q,
+    input logic                                           code_en_d,
+    input logic [              SPAN_W-1:0]                span_q,
+    input logic                                           ctrl_write,
+    input logic                                           seq_clear,
+    input logic                                           table_we,
+    input logic [$clog2(CODE_ENTRIES)-1:0]                table_waddr,
+    input logic [$clog2(CODE_ENTRIES)-1:0]                seq_index,
+    input logic [               LANES-1:0]                mon_hit,
+    input logic [               LANES-1:0][MON_BIN_W-1:0] mon_bin,
+    input logic                                           mon_end,
+    input logic [               LANES-1:0]                mon_lane_hit,
+    input logic                                           mon_count_set,
+    input logic                                           mon_count_start,
+    input logic [            MON_BINS-1:0][MON_ADD_W-1:0] mon_add,
+    input logic [            MON_BINS-1:0][MON_CNT_W-1:0] mon_count_a,
+    input logic [            MON_BINS-1:0][MON_CNT_W-1:0] mon_count_b,
+    input logic                                           mon_judged,
+    input logic                                           mon_over_min,
+    input logic                                           mon_root_pass,
+    input logic                                           mon_cfg_write,
+    input logic                                           window_open,
+    input logic                                           window_done,
+    input logic                                           flag_now,
+    input logic                                           undecided_now,
+    input logic                                           stat_clear,
+    input logic [            COUNTERS-1:0]                count_add,
+    input logic [            COUNTERS-1:0][ XC_CNT_W-1:0] count
 );
 
   // No strobe for this many edges counts as the laser stopped. It is well above the shot period of
@@ -38,12 +54,15 @@ module kl_xcorr_cov
   localparam int STOPPED_EDGES = 128;
   localparam int GAP_W = $clog2(STOPPED_EDGES + 1);
 
-  logic [           15:0] early_drop;
-  logic [    DELAY_W-1:0] span_mask;
-  logic                   coded_strobe;
-  logic [  GAP_W-1:0]     gap_q;
-  logic [COUNTERS-1:0]    reach;
-  logic [COUNTERS-1:0]    hold;
+  logic [        15:0] early_drop;
+  logic [   LANES-1:0] odd_out;
+  logic                one_bin;
+  logic                bin_saturates;
+  logic [ DELAY_W-1:0] span_mask;
+  logic                coded_strobe;
+  logic [   GAP_W-1:0] gap_q;
+  logic [COUNTERS-1:0] reach;
+  logic [COUNTERS-1:0] hold;
 
   assign early_drop   = 16'(early);
   assign span_mask    = ~({DELAY_W{1'b1}} << span_clamp(span_q));
@@ -83,9 +102,15 @@ module kl_xcorr_cov
   c_xc_early_drop_15 :
   cover property (@(posedge clk) disable iff (!rst_n) early_drop[15]);
 
-  // A forwarded event that is not good carries a parity error
+  // A forwarded event with odd parity passed a parity error untouched
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      odd_out[lane] = evt_valid_o[lane] && ^{evt_parity_o[lane], evt_time_o[lane*XC_TS_W+:XC_TS_W]};
+    end
+  end
+
   c_xc_parity_passed :
-  cover property (@(posedge clk) disable iff (!rst_n) (fwd & ~good) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) odd_out != '0);
 
   // Code sequence
   c_xc_delay_span_max :
@@ -124,15 +149,53 @@ module kl_xcorr_cov
   cover property (@(posedge clk) disable iff (!rst_n)
       ctrl_write && code_en_q && !shot_strobe_i && (gap_q == GAP_W'(STOPPED_EDGES)));
 
-  // Monitor
-  c_xc_mon_all_lanes :
-  cover property (@(posedge clk) disable iff (!rst_n) sample_taken && (&good));
+  // Monitor: every lane into one bin at one edge, and a bin driven past 4,095
+  always_comb begin
+    one_bin = &mon_hit;
+    for (int lane = 1; lane < LANES; lane++) begin
+      if (mon_bin[lane] != mon_bin[0]) begin
+        one_bin = 1'b0;
+      end
+    end
+    bin_saturates = 1'b0;
+    for (int bin = 0; bin < MON_BINS; bin++) begin
+      if (!mon_count_start && (mon_add[bin] != '0)
+          && ((MON_CNT_W + 1)'(mon_count_set ? mon_count_b[bin] : mon_count_a[bin])
+              + (MON_CNT_W + 1)'(mon_add[bin]) > (MON_CNT_W + 1)'({MON_CNT_W{1'b1}}))) begin
+        bin_saturates = 1'b1;
+      end
+    end
+  end
+
+  c_xc_mon_all_lanes_one_bin :
+  cover property (@(posedge clk) disable iff (!rst_n) one_bin);
+
+  c_xc_mon_bin_saturate :
+  cover property (@(posedge clk) disable iff (!rst_n) bin_saturates);
+
+  c_xc_mon_end_with_event :
+  cover property (@(posedge clk) disable iff (!rst_n) mon_end && (mon_lane_hit != '0));
+
+  // Each flag term failing alone, in a decided window
+  c_xc_mon_min_fails :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mon_judged && !undecided_now && !mon_over_min && mon_root_pass);
+
+  c_xc_mon_root_fails :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mon_judged && !undecided_now && mon_over_min && !mon_root_pass);
+
+  c_xc_mon_undecided :
+  cover property (@(posedge clk) disable iff (!rst_n) undecided_now);
 
   c_xc_mon_flag :
   cover property (@(posedge clk) disable iff (!rst_n) flag_now);
 
   c_xc_mon_noflag :
-  cover property (@(posedge clk) disable iff (!rst_n) window_done && !flag_now);
+  cover property (@(posedge clk) disable iff (!rst_n) window_done && !flag_now && !undecided_now);
+
+  c_xc_mon_cfg_mid_window :
+  cover property (@(posedge clk) disable iff (!rst_n) mon_cfg_write && window_open);
 
   // Counters: one reaching 65,535, and an increment held there
   always_comb begin
