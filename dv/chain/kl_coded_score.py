@@ -116,9 +116,9 @@ def score_weather(run_dirs, say, misses, judged=True):
                                           counts, notes, kinds)
         except RuntimeError as err:
             raise ScoreError(str(err)) from err
+        targets, _, prom_k = target_outcomes(run_dir)
         pixels += count
-        say(f"  {run_dir}: seed {scene.seed}, {count} weather pixels")
-        targets, _, _ = target_outcomes(run_dir)
+        say(f"  {run_dir}: seed {scene.seed}, PROM_K {prom_k:.1f}, {count} weather pixels")
         plant_total += len(targets)
         plant_kept += sum(1 for target in targets if target[4])
     for note in notes:
@@ -167,7 +167,8 @@ def score_ranging(run_dirs, say, misses):
     lowest = float("inf")
     errors = []
     for run_dir in run_dirs:
-        outcomes, rows, _ = target_outcomes(run_dir)
+        outcomes, rows, prom_k = target_outcomes(run_dir)
+        say(f"  {run_dir}: PROM_K {prom_k:.1f}, {len(outcomes)} targets")
         for frame, pixel, position, snr, hit, bins in outcomes:
             total += 1
             kept += int(hit)
@@ -245,15 +246,14 @@ def main(argv=None):
     lines = []
     say = lines.append
     misses = []
-    say("Core in coded operation behind the correlator: 256 ns span, 64 shots per frame, "
-        "LISTEN_TIMEOUT 772 cycles, 833-cycle shot period, coding on.")
+    say("Core in coded operation behind the correlator, at the chained bench's system settings.")
     try:
-        say("Weather scenes of the core's weather test, PROM_K 8.0:")
+        say("Weather scenes of the core's weather test:")
         weather_failed, weather_missed = score_weather(args.weather, say, misses)
         if args.weather_k3:
             say("The same weather scenes at PROM_K 3.0 (printed, not judged):")
             score_weather(args.weather_k3, say, misses, judged=False)
-        say("Ranging scenes of the core's ranging test (peak SNR 10 or more), PROM_K 8.0:")
+        say("Ranging scenes of the core's ranging test (peak SNR 10 or more):")
         ranging_failed, ranging_missed = score_ranging(args.ranging, say, misses)
         sweep_failed = False
         if args.sweep:
