@@ -50,6 +50,17 @@ function automatic int raw_limit(int span);
   return 8 * (LISTEN_NS + span_mask(span) + 1);
 endfunction
 
+// NBINS, the monitor's raw bins of 16 ns up to 2,048 ns plus the span
+function automatic int nbins_of(int span);
+  return 128 + (span_mask(span) + 16) / 16;
+endfunction
+
+// 0 for set A, 1 for set B: the top bit of the delay within the span
+function automatic int set_of(int delay, int span);
+  int clamped = (span > SPAN_LOG2_MAX) ? SPAN_LOG2_MAX : span;
+  return (clamped == 0) ? 0 : (delay >> (clamped - 1)) & 1;
+endfunction
+
 function automatic bit even_parity(int stamp);
   return ^TsW'(stamp);
 endfunction
@@ -113,7 +124,7 @@ task automatic test_span_edges();
     fwd_expected[lane]   = 0;
     early_expected[lane] = 0;
   end
-  write_reg(XC_IRQ_ENABLE, 32'hf);
+  write_reg(XC_IRQ_ENABLE, IrqAll);
   write_reg(XC_MON_CFG, mon_cfg_value(1, rng.below(256), rng.below(4)));
 
   for (int step = 0; step < 32; step++) begin
@@ -174,7 +185,7 @@ task automatic test_span_edges();
     while (!tdc.idle()) @(negedge clk);
     wait_edge(edge_count + 8);
     monitor_read();
-    read_reg(XC_MON_EXCESS, data_scratch);
+    read_reg(MonMean, data_scratch);
   end
 
   // Counts of every lane, then the last window ended
@@ -195,7 +206,7 @@ task automatic test_seq_corners();
   longint unsigned done_edge;
   edge_limit = 64'd60_000;
   for (int entry = 0; entry < CODE_ENTRIES; entry++) put_entry(entry, 32'(rng.next()));
-  write_reg(XC_IRQ_ENABLE, 32'hf);
+  write_reg(XC_IRQ_ENABLE, IrqAll);
   write_reg(XC_MON_CFG, mon_cfg_value(3, 32, 8));
   put_ctrl(1, 1, 10, 1, 0);
   check_sequence("after SEQ_CLEAR");
@@ -295,39 +306,70 @@ task automatic test_seq_corners();
 endtask
 
 // W1C of every IRQ bit one edge before, at and after the edge of its own event, IRQ_ENABLE
-// changed with bits pending, configuration written around a window's end, the longest window
+// changed with bits pending, configuration written around a window's end, the longest window.
+// Even entries of the table are in set A and odd ones in set B at span 10, and every delay is at
+// least 1 ns, so stamp 0 is early and stamps from 8,184 are forwarded.
+localparam int IrqStamp = 8184 + 128;
+
+// A window of two shots ended by the strobe of edge e. With both shots given one event in one bin
+// it is flagged at K 0 and MIN 0; with one shot only, its minima stay 0.
+task automatic irq_window(longint unsigned e, bit flagged);
+  int lane = rng.below(Lanes);
+  forced_strobes.push_back(e - 8);
+  forced_strobes.push_back(e - 4);
+  forced_strobes.push_back(e);
+  aimed_events.push_back('{edge_index: e - 7, lane: lane, stamp: IrqStamp, after_delay: 0});
+  if (flagged) begin
+    aimed_events.push_back('{edge_index: e - 3, lane: (lane + 1) % Lanes, stamp: IrqStamp + 1,
+                           after_delay: 0});
+  end
+endtask
+
+// The open window abandoned, then MON_CFG and MON_EN for the next one
+task automatic irq_restart(logic [31:0] mon_cfg);
+  put_ctrl(1, 0, corner_span, 0, 0);
+  write_reg(XC_MON_CFG, mon_cfg);
+  put_ctrl(1, 1, corner_span, 0, 0);
+endtask
+
 task automatic test_irq_corners();
   longint unsigned at;
   logic [31:0] data;
-  edge_limit = 64'd40_000;
-  for (int entry = 0; entry < CODE_ENTRIES; entry++) put_entry(entry, 32'(1 + rng.below(1023)));
-  write_reg(XC_MON_CFG, mon_cfg_value(1, 0, 0));
+  edge_limit = 64'd60_000;
+  for (int entry = 0; entry < CODE_ENTRIES; entry++) begin
+    put_entry(entry, 32'((entry % 2 == 0) ? 1 + rng.below(511) : 512 + rng.below(512)));
+  end
+  write_reg(XC_MON_CFG, mon_cfg_value(2, 0, 0));
   put_ctrl(1, 1, 10, 1, 0);
   at = edge_count + 6;
   forced_strobes.push_back(at);
+  corner_index = 1;
   wait_edge(at + 8);
 
-  for (int round = 0; round < 36; round++) begin
+  // A window ends at meet - 13 and is latched at meet, an early drop is counted at meet. A window
+  // of one shot is always undecided.
+  for (int round = 0; round < 45; round++) begin
     int target = round % 3;
     int offset = (round / 3) % 3 - 1;
-    bit flagged = rng.chance(0.5);
-    logic [3:0] set_bits = '0;
-    logic [3:0] mask;
-    logic [3:0] expected;
-    logic [3:0] enable;
+    int kind = rng.below(3);
+    logic [4:0] set_bits = '0;
+    logic [4:0] mask;
+    logic [4:0] expected;
+    logic [4:0] enable;
     longint unsigned meet;
-    write_reg(XC_IRQ_STATUS, 32'hf);
-    meet = edge_count + 14;
-
-    // A window ends at meet - 6 and is latched at meet, an early drop is counted at meet
+    irq_restart(mon_cfg_value((kind == 2) ? 1 : 2, 0, 0));
+    write_reg(XC_IRQ_STATUS, IrqAll);
+    meet = edge_count + 30;
     if (target != 0) begin
-      if (flagged) begin
-        aimed_events.push_back('{edge_index: meet - 10, lane: rng.below(Lanes),
-                               stamp: rng.below(800), after_delay: 1});
+      if (kind == 2) begin
+        forced_strobes.push_back(meet - 17);
+        forced_strobes.push_back(meet - 13);
+        set_bits[IrqUndecided] = 1'b1;
+      end else begin
+        irq_window(meet - 13, kind == 1);
+        set_bits[IRQ_INTERFERENCE] = (kind == 1);
       end
-      forced_strobes.push_back(meet - 6);
       set_bits[IRQ_WINDOW] = 1'b1;
-      set_bits[IRQ_INTERFERENCE] = flagged;
     end
     if (target != 1) begin
       aimed_events.push_back('{edge_index: meet - 2, lane: rng.below(Lanes), stamp: 0,
@@ -336,18 +378,18 @@ task automatic test_irq_corners();
     end
     case (rng.below(3))
       0: mask = set_bits;
-      1: mask = 4'hf;
-      default: mask = 4'(rng.below(16));
+      1: mask = 5'h1f;
+      default: mask = 5'(rng.below(32));
     endcase
     aim_write(meet + 64'(offset), XC_IRQ_STATUS, 32'(mask));
     expected = (offset == 1) ? set_bits & ~mask : set_bits;
     wait_edge(meet + 3);
-    expect_reg(XC_IRQ_STATUS, 32'hf, 32'(expected),
+    expect_reg(XC_IRQ_STATUS, IrqAll, 32'(expected),
                $sformatf("W1C %h at %0d of its events", mask, offset));
 
     // The line follows IRQ_ENABLE at once with the bits pending
     repeat (2) begin
-      enable = 4'(rng.below(16));
+      enable = 5'(rng.below(32));
       write_reg(XC_IRQ_ENABLE, 32'(enable));
       if (irq !== |(expected & enable)) begin
         report_error($sformatf("irq %b with status %h and enable %h at edge %0d", irq, expected,
@@ -357,88 +399,92 @@ task automatic test_irq_corners();
     write_reg(XC_IRQ_STATUS, 32'(expected));
     if (irq !== 1'b0) report_error($sformatf("irq still high at edge %0d", edge_count));
   end
-  write_reg(XC_IRQ_ENABLE, 32'hf);
-  write_reg(XC_IRQ_STATUS, 32'hf);
+  write_reg(XC_IRQ_ENABLE, IrqAll);
+  write_reg(XC_IRQ_STATUS, IrqAll);
 
   // STAT_CLEAR one edge before a flagged window's latch, at it and after it
   for (int round = 0; round < 6; round++) begin
     int offset = round % 3 - 1;
-    longint unsigned meet = edge_count + 14;
-    aimed_events.push_back('{edge_index: meet - 10, lane: rng.below(Lanes),
-                           stamp: rng.below(800), after_delay: 1});
-    forced_strobes.push_back(meet - 6);
+    longint unsigned meet;
+    irq_restart(mon_cfg_value(2, 0, 0));
+    meet = edge_count + 30;
+    irq_window(meet - 13, 1);
     aim_write(meet + 64'(offset), XC_CTRL,
               ctrl_value(1, 1, corner_span) | 32'h1 << CTRL_STAT_CLEAR);
     wait_edge(meet + 3);
     expect_reg(XC_MON_COUNT, 32'hffff_ffff, (offset < 0) ? 32'h0001_0001 : 0,
                $sformatf("MON_COUNT with STAT_CLEAR at %0d of the latch", offset));
-    expect_reg(XC_IRQ_STATUS, 32'h3, 32'h3, "WINDOW and INTERFERENCE beside STAT_CLEAR");
-    write_reg(XC_IRQ_STATUS, 32'hf);
+    expect_reg(XC_IRQ_STATUS, 32'h13, 32'h3, "WINDOW and INTERFERENCE beside STAT_CLEAR");
+    write_reg(XC_IRQ_STATUS, IrqAll);
   end
 
   // MIN, WINDOW, SPAN and MON_EN written at a strobe's edge and up to three edges on. The
-  // monitor takes the strobe of edge s at s + 2 with the settings from before that edge.
+  // monitor takes the strobe of edge s at s + 2 with the settings from before that edge, and an
+  // event of edge s + 1 at s + 3.
   for (int round = 0; round < 48; round++) begin
     int kind = round % 4;
     int offset = (round / 4) % 4;
-    int samples = (kind == 2) ? 120 + rng.below(80) : 1 + rng.below(29);
-    int minimum = (round % 2) ? 0 : 16'hffff;
+    int minimum = (round % 2) ? 0 : 12'hfff;
     logic [31:0] count;
 
-    // A fresh window of one shot at the old settings, or none
-    write_reg(XC_MON_CFG, mon_cfg_value(1, 0, minimum));
-    put_ctrl(1, 0, corner_span, 0, 0);
-    if (kind != 3) put_ctrl(1, 1, corner_span, 0, 0);
-    at = edge_count + 4;
-    forced_strobes.push_back(at);
-    for (int cycle = 0; cycle < samples; cycle++) begin
-      aimed_events.push_back('{edge_index: at + 64'(3 + cycle), lane: rng.below(Lanes),
-                             stamp: rng.below(800), after_delay: 1});
+    // A fresh window: two shots at the old settings, or one, or none
+    if (corner_span != 10) put_ctrl(1, 1, 10, 0, 0);
+    irq_restart(mon_cfg_value((kind == 0) ? 2 : 1, 0, minimum));
+    if (kind == 3) put_ctrl(1, 0, corner_span, 0, 0);
+    at = edge_count + 16;
+    if (kind == 0) irq_window(at, 1);
+    else begin
+      forced_strobes.push_back(at - 6);
+      forced_strobes.push_back(at);
     end
-    at += 64'(samples + 8);
-    forced_strobes.push_back(at);
     case (kind)
       0: begin
-        aim_write(at + 64'(offset), XC_MON_CFG, mon_cfg_value(1, 0, 16'hffff - minimum));
-        if (offset <= 1) minimum = 16'hffff - minimum;
-        wait_edge(at + 8);
-        expect_reg(XC_STATUS, 32'h1 << 21, 32'(minimum == 0) << 21,
+        aim_write(at + 64'(offset), XC_MON_CFG, mon_cfg_value(2, 0, 12'hfff - minimum));
+        if (offset <= 1) minimum = 12'hfff - minimum;
+        wait_edge(at + 64'(MonLatchEdges) + 2);
+        expect_reg(XC_STATUS, 32'h1 << StatusFlag, 32'(minimum == 0) << StatusFlag,
                    $sformatf("flag with MIN written at %0d of the window's end", offset));
       end
       1: begin
+        // The window opened at edge at takes WINDOW 2 when it is written before at + 2
         aim_write(at + 64'(offset), XC_MON_CFG, mon_cfg_value(2, 0, minimum));
-        wait_edge(at + 8);
+        wait_edge(at + 64'(MonLatchEdges) + 2);
         read_reg(XC_MON_COUNT, count);
-        at = edge_count + 4;
-        forced_strobes.push_back(at);
-        wait_edge(at + 8);
+        forced_strobes.push_back(edge_count + 4);
+        wait_edge(edge_count + 64'(MonLatchEdges) + 8);
         expect_reg(XC_MON_COUNT, 32'hffff, count + ((offset <= 1) ? 0 : 1),
                    $sformatf("windows ended with WINDOW written at %0d of the window's end",
                              offset));
       end
       2: begin
-        // One event of the next edge between the raw limits of the two spans
+        // One event of the next edge between the bin limits of the two spans
         int old_span = corner_span;
         int low;
         int high;
         int stamp;
         int in_force;
-        corner_span = (corner_span == 10) ? rng.below(10) : 10 + rng.below(6);
-        low = raw_limit((old_span < corner_span) ? old_span : corner_span);
-        high = raw_limit((old_span < corner_span) ? corner_span : old_span);
+        logic [31:0] total_a;
+        logic [31:0] total_b;
+        corner_span = rng.below(10);
+        low = 128 * nbins_of((old_span < corner_span) ? old_span : corner_span);
+        high = 128 * nbins_of((old_span < corner_span) ? corner_span : old_span);
         stamp = (low == high) ? low - 1 + rng.below(2) : low + rng.below(high - low);
         in_force = (offset <= 2) ? corner_span : old_span;
         aimed_events.push_back('{edge_index: at + 1, lane: rng.below(Lanes), stamp: stamp,
                                after_delay: 0});
         aim_write(at + 64'(offset), XC_CTRL, ctrl_value(1, 1, corner_span));
         wait_edge(at + 8);
-        read_reg(XC_MON_EXCESS, data);
-        read_reg(XC_MON_RAW, data);
+        read_reg(MonMean, data);
+        read_reg(MonPeak, data);
         at = edge_count + 4;
         forced_strobes.push_back(at);
-        wait_edge(at + 8);
-        expect_reg(XC_MON_RAW_TOTAL, 32'hff_ffff, 32'(stamp < raw_limit(in_force)),
-                   $sformatf("raw limit with SPAN written at %0d of the strobe", offset));
+        wait_edge(at + 64'(MonLatchEdges) + 2);
+        read_reg(MonTotalA, total_a);
+        read_reg(MonTotalB, total_b);
+        if (total_a + total_b != 32'(stamp < 128 * nbins_of(in_force))) begin
+          report_error($sformatf("bin limit with SPAN written at %0d of the strobe: totals %0d %0d",
+                                 offset, total_a, total_b));
+        end
       end
       default: begin
         aim_write(at + 64'(offset), XC_CTRL, ctrl_value(1, 1, corner_span));
@@ -448,37 +494,31 @@ task automatic test_irq_corners();
                    $sformatf("window opened with MON_EN written at %0d of the strobe", offset));
         at = edge_count + 4;
         forced_strobes.push_back(at);
-        wait_edge(at + 8);
+        wait_edge(at + 64'(MonLatchEdges) + 2);
         expect_reg(XC_MON_COUNT, 32'hffff, count + ((offset <= 1) ? 1 : 0),
                    $sformatf("windows ended with MON_EN written at %0d of the strobe", offset));
       end
     endcase
   end
 
-  // Both comparisons of the flag are strict: one sample gives both excesses 1
+  // WINDOW_OPEN from edge s + 2 of the opening strobe, FLAG from s + 13 of the ending one, and
+  // MIN compared strictly: one event in one bin of each set gives EXCESS 1
+  put_ctrl(1, 1, 10, 0, 0);
   for (int round = 0; round < 12; round++) begin
     int minimum = round % 2;
-    int ratio = 15 + (round / 2) % 3;
-    write_reg(XC_MON_CFG, mon_cfg_value(1, ratio, minimum));
-    put_ctrl(1, 0, corner_span, 0, 0);
-    put_ctrl(1, 1, corner_span, 0, 0);
-    at = edge_count + 4;
-    forced_strobes.push_back(at);
-    aimed_events.push_back('{edge_index: at + 3, lane: rng.below(Lanes), stamp: rng.below(800),
-                           after_delay: 1});
-    forced_strobes.push_back(at + 10);
-
-    // WINDOW_OPEN from edge s + 2 of the opening strobe, FLAG from s + 6 of the ending one
-    wait_edge(at + 64'(round % 2));
+    irq_restart(mon_cfg_value(2, 16 * rng.below(16), minimum));
+    at = edge_count + 20;
+    irq_window(at, 1);
+    wait_edge(at - 8 + 64'(round % 2));
     expect_reg(XC_STATUS, 32'h1 << 20, 32'(round % 2) << 20, "WINDOW_OPEN around s + 2");
-    aim_read(at + 64'(16 + (round / 6) % 2), XC_STATUS);
-    wait_edge(at + 18);
-    expect_reg(XC_MON_EXCESS, 32'hffff_ffff, 32'h0001_0001, "excesses of one sample");
-    expect_reg(XC_STATUS, 32'h1 << 21, 32'(1 > minimum && 16 > ratio) << 21,
-               $sformatf("flag with MIN %0d and RATIO %0d", minimum, ratio));
+    aim_read(at + 64'(MonLatchEdges + (round / 6) % 2), XC_STATUS);
+    wait_edge(at + 64'(MonLatchEdges) + 4);
+    expect_reg(MonMean, 32'hffff_ffff, 32'h0001_0000, "MEAN 0 and EXCESS 1 of one event a set");
+    expect_reg(XC_STATUS, 32'h3 << StatusFlag, 32'(1 > minimum) << StatusFlag,
+               $sformatf("flag with MIN %0d", minimum));
   end
 
-  // The longest window: 255 shots, one ends it, with the largest ratio
+  // The longest window: 255 shots, one ends it, with the largest K
   write_reg(XC_MON_CFG, mon_cfg_value(255, 255, 0));
   put_ctrl(1, 0, 10, 0, 0);
   put_ctrl(1, 1, 10, 0, 0);
@@ -487,179 +527,70 @@ task automatic test_irq_corners();
   read_reg(XC_MON_COUNT, data);
   at = edge_count + 4;
   for (int shot = 0; shot < 255; shot++) forced_strobes.push_back(at + 64'(3 * shot));
-  wait_edge(at + 64'(3 * 255 + 8));
+  wait_edge(at + 64'(3 * 255 + MonLatchEdges + 2));
   expect_reg(XC_MON_COUNT, 32'hffff, data, "windows ended after 255 shots of a 255-shot window");
   at = edge_count + 4;
   forced_strobes.push_back(at);
-  wait_edge(at + 8);
+  wait_edge(at + 64'(MonLatchEdges) + 2);
   expect_reg(XC_MON_COUNT, 32'hffff, data + 1, "windows ended after shot 256");
   monitor_read();
-  read_reg(XC_MON_EXCESS, data);
+  read_reg(MonShots, data);
   fill_rate = 0.0;
 endtask
 
-// The round-robin pointer, followed through the bin of each window's first sample: every lane
-// its own raw bin, lanes that cannot give a sample, windows with the monitor off in between
-task automatic test_mon_pointer();
-  int pointer = 0;
-  int open_raw[MON_BINS];
-  int open_dehop[MON_BINS];
-  int open_values[4];
-  int latched[4] = '{0, 0, 0, 0};
-  bit window_open = 0;
-  logic [31:0] data;
-  longint unsigned at;
-  edge_limit = 64'd40_000;
-
-  // D is 64 ns on every entry: raw bin 0 is early, de-hopped times start at 0
-  for (int entry = 0; entry < 64; entry++) put_entry(entry, 32'(64 + 256 * rng.below(4)));
-  write_reg(XC_MON_CFG, mon_cfg_value(1, 32, 0));
-  put_ctrl(1, 1, 8, 1, 0);
-
-  for (int round = 0; round < 48; round++) begin
-    int cycles = 1 + rng.below(12);
-
-    // Monitor off for a while, with events it must not sample
-    if (round % 6 == 5) begin
-      put_ctrl(1, 0, 8, 0, 0);
-      window_open = 0;
-      at = edge_count + 4;
-      for (int cycle = 0; cycle < 6; cycle++) begin
-        for (int lane = 0; lane < Lanes; lane++) begin
-          if (rng.chance(0.5)) tdc.push(lane, at + 64'(cycle), 512 * (lane + 1), 1'b0);
-        end
-      end
-      wait_edge(at + 10);
-      put_ctrl(1, 1, 8, 0, 0);
-      at = edge_count + 4;
-      for (int lane = 0; lane < Lanes; lane++) tdc.push(lane, at, 512 * (lane + 1) + 7, 1'b0);
-      wait_edge(at + 4);
-    end
-
-    // The strobe ends the open window and opens the next
-    at = edge_count + 6;
-    forced_strobes.push_back(at);
-    if (window_open) latched = open_values;
-    window_open = 1;
-    open_values = '{0, 0, 0, 0};
-    foreach (open_raw[bin]) begin
-      open_raw[bin]   = 0;
-      open_dehop[bin] = 0;
-    end
-
-    for (int cycle = 0; cycle < cycles; cycle++) begin
-      int raw_of[Lanes];
-      bit offered[Lanes];
-      bit all_valid = rng.chance(0.2);
-      int chosen = -1;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        int pick = all_valid ? 0 : rng.below(100);
-        int stamp;
-        bit bad_parity = 0;
-        offered[lane] = 0;
-        if (pick < 35) begin
-          stamp = 512 * (lane + 1) + rng.below(512);
-          offered[lane] = 1;
-        end else if (pick < 43) begin
-          stamp = 8 * LISTEN_NS + 512 + rng.below(8 * 256 - 512);
-          offered[lane] = 1;
-        end else if (pick < 51) begin
-          stamp = 512 * (lane + 1) + rng.below(512);
-          bad_parity = 1;
-        end else if (pick < 58) begin
-          stamp = rng.below(512);
-        end else if (pick < 65) begin
-          stamp = 8 * (LISTEN_NS + 256) + rng.below(TIME_MAX - 8 * (LISTEN_NS + 256));
-        end else begin
-          continue;
-        end
-        raw_of[lane] = stamp;
-        tdc.push(lane, at + 64'(3 + cycle), stamp, bad_parity);
-      end
-
-      // First offered lane at or after the pointer
-      for (int step = 0; step < Lanes; step++) begin
-        int lane = (pointer + step) % Lanes;
-        if (offered[lane]) begin
-          chosen = lane;
-          break;
-        end
-      end
-      if (chosen < 0) continue;
-      pointer = (chosen + 1) % Lanes;
-      begin
-        int raw = raw_of[chosen];
-        int bin = raw >> 9;
-        open_raw[bin]++;
-        open_values[2]++;
-        if (open_raw[bin] > (open_values[0] & 32'hffff)) open_values[0] = open_raw[bin] | bin << 16;
-        if (raw - 512 < 8 * LISTEN_NS) begin
-          bin = (raw - 512) >> 8;
-          open_dehop[bin]++;
-          open_values[3]++;
-          if (open_dehop[bin] > (open_values[1] & 32'hffff)) begin
-            open_values[1] = open_dehop[bin] | bin << 16;
-          end
-        end
-      end
-    end
-
-    // The window ended by this strobe was latched at edge at + 6
-    wait_edge(at + 7);
-    expect_reg(XC_MON_RAW, 32'h003f_ffff, 32'(latched[0]), "raw peak and bin");
-    expect_reg(XC_MON_DEHOP, 32'h003f_ffff, 32'(latched[1]), "de-hopped peak and bin");
-    expect_reg(XC_MON_RAW_TOTAL, 32'hff_ffff, 32'(latched[2]), "raw total");
-    expect_reg(XC_MON_DEHOP_TOTAL, 32'hff_ffff, 32'(latched[3]), "de-hopped total");
-    while (!tdc.idle()) @(negedge clk);
-    wait_edge(edge_count + 4);
-  end
-endtask
-
 // Every saturating counter reaches 65,535 at its own edge, known ahead, and meets a W1C of
-// SATURATION there: SHOT_COUNT, windows ended, FWD_COUNT, windows flagged, EARLY_COUNT
+// SATURATION there: SHOT_COUNT, FWD_COUNT, EARLY_COUNT, windows ended, windows flagged
 longint unsigned count_from[5];
+int count_step[5];
 
+// Increments at edges up to edge_index: the k-th comes at count_from + k x step
 function automatic int count_after(int source, longint unsigned edge_index);
+  longint unsigned steps;
   if (edge_index <= count_from[source]) return 0;
-  return (edge_index - count_from[source] > 64'(XC_CNT_MAX)) ? int'(XC_CNT_MAX) :
-      int'(edge_index - count_from[source]);
+  steps = (edge_index - count_from[source]) / 64'(count_step[source]);
+  return (steps > 64'(XC_CNT_MAX)) ? int'(XC_CNT_MAX) : int'(steps);
 endfunction
 
 task automatic test_saturate_all();
   int fwd_lane = rng.below(Lanes);
   int early_lane = (fwd_lane + 1 + rng.below(Lanes - 1)) % Lanes;
-  int limit = raw_limit(10);
+  int limit = 128 * MonBinCount;
   longint unsigned start;
   longint unsigned stop;
   longint unsigned mon_write;
   longint unsigned sample_first;
   logic [11:0] counter[5];
   logic [31:0] value;
-  edge_limit = 64'd80_000;
+  edge_limit = 64'd160_000;
 
-  // Entries 1 to 1,023: stamp 0 is always early, stamps from 8,184 always forwarded
-  for (int entry = 0; entry < CODE_ENTRIES; entry++) put_entry(entry, 32'(1 + rng.below(1023)));
-  write_reg(XC_MON_CFG, mon_cfg_value(1, 0, 0));
+  // Even entries 1 to 511 (set A at span 10), odd entries 512 to 1,023 (set B): stamp 0 is always
+  // early, stamps from 8,184 always forwarded
+  for (int entry = 0; entry < CODE_ENTRIES; entry++) begin
+    put_entry(entry, 32'((entry % 2 == 0) ? 1 + rng.below(511) : 512 + rng.below(512)));
+  end
+  write_reg(XC_MON_CFG, mon_cfg_value(2, 0, 0));
   write_reg(XC_IRQ_ENABLE, 32'h1 << IRQ_SATURATION);
   put_ctrl(1, 0, 10, 1, 0);
 
-  // A strobe on every edge from start. With MON_EN written at edge w, the strobe of w - 1 opens
-  // the first one-shot window. The forwarded lane gives a sample on every edge from
-  // sample_first, so only windows opened from there on are flagged. Early events start after
-  // the first strobe, since the delay is 0 before it.
+  // A strobe on every edge from start, one shot of each set in every window of two. With MON_EN
+  // written at edge w, the strobe of w - 1 opens the first window, and window k ends at
+  // w - 1 + 2k and is latched at w + 12 + 2k. The forwarded lane stays past the monitor's bins
+  // until sample_first, the first shot of window 41, and from there on gives every shot one event
+  // in bin 64, so those windows are flagged. Early events (bin 0) start after the first strobe,
+  // since the delay is 0 before it.
   start = edge_count + 20;
   mon_write = start + 40;
-  sample_first = start + 120;
-  stop = start + 66_100;
-  counter = '{XC_SHOT_COUNT, XC_MON_COUNT, 12'(XC_FWD_BASE + 4 * fwd_lane), XC_MON_COUNT,
-              12'(XC_EARLY_BASE + 4 * early_lane)};
+  sample_first = mon_write - 1 + 2 * 40;
+  stop = start + 131_400;
+  counter = '{XC_SHOT_COUNT, 12'(XC_FWD_BASE + 4 * fwd_lane), 12'(XC_EARLY_BASE + 4 * early_lane),
+              XC_MON_COUNT, XC_MON_COUNT};
 
-  // The event or strobe of edge first + k - 1 is count k from edge first + k + 1, and window k
-  // ends at w + 5 + k
-  count_from = '{start + 1, mon_write + 5, start + 81, sample_first + 6, start + 161};
+  // The event or strobe of edge first + k - 1 is count k from edge first + k + 1
+  count_from = '{start + 1, start + 81, start + 161, mon_write + 12, sample_first + 13};
+  count_step = '{1, 1, 1, 2, 2};
   for (longint unsigned edge_index = start + 80; edge_index < stop; edge_index++) begin
-    int stamp = (edge_index < sample_first) ? limit + rng.below(TIME_MAX - limit) :
-        8184 + rng.below(limit - 8184);
+    int stamp = (edge_index < sample_first) ? limit + rng.below(TIME_MAX + 1 - limit) :
+        8192 + rng.below(128);
     tdc.push(fwd_lane, edge_index, stamp, 1'b0);
   end
   for (longint unsigned edge_index = start + 160; edge_index < stop; edge_index++) begin
@@ -672,21 +603,21 @@ task automatic test_saturate_all();
   aim_write(mon_write, XC_CTRL, ctrl_value(1, 1, 10));
 
   for (int source = 0; source < 5; source++) begin
-    longint unsigned full = count_from[source] + 64'(XC_CNT_MAX);
+    longint unsigned full = count_from[source] + 64'(count_step[source]) * 64'(XC_CNT_MAX);
     wait_edge(full - 9);
     expect_reg(XC_IRQ_STATUS, 32'h1 << IRQ_SATURATION, 0, "SATURATION before the count is full");
 
     // A read that ends at edge e returns the counts after edge e - 1
     wait_edge(full - 6);
     value = (counter[source] == XC_MON_COUNT) ?
-        32'(count_after(1, full - 5)) | 32'(count_after(3, full - 5)) << 16 :
+        32'(count_after(3, full - 5)) | 32'(count_after(4, full - 5)) << 16 :
         32'(count_after(source, full - 5));
     expect_reg(counter[source], 32'hffff_ffff, value, "count four edges before full");
     aim_write(full, XC_IRQ_STATUS, 32'h1 << IRQ_SATURATION);
     expect_reg(XC_IRQ_STATUS, 32'h1 << IRQ_SATURATION, 32'h1 << IRQ_SATURATION,
                $sformatf("SATURATION of %03h with a W1C at the same edge", counter[source]));
     value = (counter[source] == XC_MON_COUNT) ?
-        32'(count_after(1, full + 5)) | 32'(count_after(3, full + 5)) << 16 : 32'hffff;
+        32'(count_after(3, full + 5)) | 32'(count_after(4, full + 5)) << 16 : 32'hffff;
     expect_reg(counter[source], 32'hffff_ffff, value, "full count");
     write_reg(XC_IRQ_STATUS, 32'h1 << IRQ_SATURATION);
     if (irq !== 1'b0) report_error($sformatf("irq high after the W1C at edge %0d", edge_count));
@@ -702,57 +633,6 @@ task automatic test_saturate_all();
   run_for(40, 0.0, 0.0);
   read_all();
   laser_on = 0;
-endtask
-
-// One window of one shot with over 65,535 samples, so that a raw and a de-hopped bin and both
-// peaks saturate while the totals go on
-task automatic test_mon_bin_max();
-  int recip[11] = '{1985, 1985, 1985, 1985, 1985, 1985, 1985, 1927, 1820, 1638, 1365};
-  int span = 7 + rng.below(9);
-  int limit = raw_limit(span);
-  int delay;
-  int stamp;
-  int raw_bin;
-  int dehop_bin;
-  int raw_total = 0;
-  int dehop_total = 0;
-  int ratio = (seed % 2 == 1) ? 16 + rng.below(240) : rng.below(16);
-  int minimum = rng.below(60_000);
-  int raw_excess;
-  int dehop_excess;
-  longint unsigned at;
-  edge_limit = 64'd80_000;
-  put_entry(0, 32'(rng.next()));
-  write_reg(XC_MON_CFG, mon_cfg_value(1, ratio, minimum));
-  put_ctrl(1, 1, span, 1, 0);
-  delay = corner_next_delay();
-
-  // A few samples anywhere, then one stamp for the rest
-  dehop_bin = rng.below(MON_BINS);
-  stamp = 8 * delay + 256 * dehop_bin + rng.below(256);
-  raw_bin = stamp >> 9;
-  at = edge_count + 6;
-  forced_strobes.push_back(at);
-  for (int cycle = 0; cycle < 66_000; cycle++) begin
-    int sample = (cycle < 40) ? 8 * delay + rng.below(limit - 8 * delay) : stamp;
-    tdc.push(cycle % Lanes, at + 64'(cycle), sample, 1'b0);
-    raw_total++;
-    if (sample - 8 * delay < 8 * LISTEN_NS) dehop_total++;
-  end
-  at += 64'(66_010);
-  forced_strobes.push_back(at);
-  wait_edge(at + 7);
-
-  raw_excess = XC_CNT_MAX - ((raw_total * recip[(span > 10) ? 10 : span]) >> 16);
-  dehop_excess = XC_CNT_MAX - (dehop_total >> 6);
-  expect_reg(XC_MON_RAW, 32'h003f_ffff, 32'hffff | 32'(raw_bin) << 16, "saturated raw peak");
-  expect_reg(XC_MON_DEHOP, 32'h003f_ffff, 32'hffff | 32'(dehop_bin) << 16,
-             "saturated de-hopped peak");
-  expect_reg(XC_MON_RAW_TOTAL, 32'hff_ffff, 32'(raw_total), "raw total");
-  expect_reg(XC_MON_DEHOP_TOTAL, 32'hff_ffff, 32'(dehop_total), "de-hopped total");
-  expect_reg(XC_MON_EXCESS, 32'hffff_ffff, 32'(raw_excess) | 32'(dehop_excess) << 16, "excess");
-  expect_reg(XC_STATUS, 32'h1 << 21,
-             32'(raw_excess > minimum && 16 * raw_excess > ratio * dehop_excess) << 21, "flag");
 endtask
 
 // Strobes and events at both ends of a reset of kl_xcorr in mid-traffic, an access whose setup
@@ -774,7 +654,7 @@ task automatic test_reset_edges();
 
     // Traffic at full settings
     load_table(0, 32);
-    write_reg(XC_IRQ_ENABLE, 32'hf);
+    write_reg(XC_IRQ_ENABLE, IrqAll);
     write_reg(XC_MON_CFG, mon_cfg_value(1 + rng.below(3), 32, 0));
     write_reg(XC_CTRL, ctrl_value(1, 1, 8));
     fill_rate = 0.6;
@@ -846,7 +726,7 @@ task automatic test_reset_edges();
     expect_reg(XC_CTRL, 32'hffff_ffff, ctrl_value(1, 0, 10), "CTRL after the reset");
     expect_reg(XC_IRQ_STATUS, 32'hffff_ffff, 0, "IRQ_STATUS after the reset");
     expect_reg(XC_IRQ_ENABLE, 32'hffff_ffff, 0, "IRQ_ENABLE after the reset");
-    expect_reg(XC_MON_CFG, 32'hffff_ffff, MON_CFG_RESET, "MON_CFG after the reset");
+    expect_reg(XC_MON_CFG, 32'hffff_ffff, MonCfgReset, "MON_CFG after the reset");
     expect_reg(XC_SHOT_COUNT, 32'hffff_ffff, strobes_after ? 3 : 0, "SHOT_COUNT after the reset");
     for (int offset = 'h18; offset <= 'h30; offset += 4) begin
       if (offset == 'h1c) continue;
@@ -896,10 +776,10 @@ function automatic logic [11:0] read_only_address();
       XC_STATUS,
       XC_SHOT_COUNT,
       XC_MON_COUNT,
-      XC_MON_RAW,
-      XC_MON_DEHOP,
-      XC_MON_RAW_TOTAL,
-      XC_MON_EXCESS,
+      MonPeak,
+      MonMean,
+      MonTotalB,
+      MonShots,
       XC_FWD_BASE
   };
   logic [11:0] address = picks[rng.below(8)];
@@ -932,7 +812,7 @@ task automatic test_reset_access();
 
     // State that the reset must clear
     load_table(0, 8);
-    write_reg(XC_IRQ_ENABLE, 32'hf);
+    write_reg(XC_IRQ_ENABLE, IrqAll);
     write_reg(XC_MON_CFG, mon_cfg_value(1 + rng.below(3), 32, 0));
     write_reg(XC_CTRL, ctrl_value(1, 1, 8));
     run_for(100 + rng.below(100), 0.1, 0.0);
@@ -940,7 +820,7 @@ task automatic test_reset_access();
     case (kind)
       0: begin
         address = XC_MON_CFG;
-        read_expected = MON_CFG_RESET;
+        read_expected = MonCfgReset;
         error_expected = 1'b0;
       end
       1: address = unmapped_address();
@@ -1002,78 +882,7 @@ task automatic test_reset_access();
     apb.idle();
 
     expect_reg(XC_CTRL, 32'hffff_ffff, ctrl_after, "CTRL after the access across the reset");
-    expect_reg(XC_MON_CFG, 32'hffff_ffff, MON_CFG_RESET,
+    expect_reg(XC_MON_CFG, 32'hffff_ffff, MonCfgReset,
                "MON_CFG after the access across the reset");
-  end
-endtask
-
-// One-shot windows in turn with samples in a known raw and de-hopped bin, and with no sample in
-// one or both histograms: no events, only events that cannot give a sample (parity error, early,
-// past the raw limit), or only raw times whose de-hopped time is past 2,048 ns
-task automatic test_mon_empty();
-  int latched[4] = '{0, 0, 0, 0};
-  int filled[4];
-  longint unsigned at;
-  edge_limit = 64'd40_000;
-
-  // D is 64 ns on every entry used: de-hopped times run from raw time 512, and raw times from
-  // 16,896 to 17,407 are in raw bin 33 with a de-hopped time past 2,048 ns
-  for (int entry = 0; entry < 128; entry++) put_entry(entry, 32'(64 + 256 * rng.below(4)));
-  write_reg(XC_MON_CFG, mon_cfg_value(1, rng.below(256), 0));
-  put_ctrl(1, 1, 8, 1, 0);
-
-  for (int round = 0; round <= 48; round++) begin
-    int kind = (round % 2 == 0) ? 0 : 1 + (round / 2) % 3;
-    int count = 1 + rng.below(5);
-
-    // The strobe ends the open window and opens the next one
-    at = edge_count + 6;
-    forced_strobes.push_back(at);
-    case (kind)
-      0: begin
-        int bin = 2 + rng.below(62);
-        for (int index = 0; index < count; index++) begin
-          tdc.push(rng.below(Lanes), at + 64'(2 + 2 * index), 512 + 256 * bin + rng.below(256),
-                   1'b0);
-        end
-        filled = '{count | ((2 + bin) >> 1) << 16, count | bin << 16, count, count};
-      end
-      1: filled = '{0, 0, 0, 0};
-      2: begin
-        for (int index = 0; index < count; index++) begin
-          int stamp;
-          bit bad_parity = 0;
-          case (rng.below(3))
-            0: begin
-              stamp = 512 + rng.below(8 * (LISTEN_NS + 256) - 512);
-              bad_parity = 1;
-            end
-            1: stamp = rng.below(512);
-            default: stamp = 8 * (LISTEN_NS + 256) + rng.below(TIME_MAX - 8 * (LISTEN_NS + 256));
-          endcase
-          tdc.push(rng.below(Lanes), at + 64'(2 + 2 * index), stamp, bad_parity);
-        end
-        filled = '{0, 0, 0, 0};
-      end
-      default: begin
-        for (int index = 0; index < count; index++) begin
-          tdc.push(rng.below(Lanes), at + 64'(2 + 2 * index), 16_896 + rng.below(512), 1'b0);
-        end
-        filled = '{count | 33 << 16, 0, count, 0};
-      end
-    endcase
-
-    // The window ended by this strobe was latched at edge at + 6
-    wait_edge(at + 7);
-    if (round > 0) begin
-      expect_reg(XC_MON_RAW, 32'h003f_ffff, 32'(latched[0]), "raw peak and bin");
-      expect_reg(XC_MON_DEHOP, 32'h003f_ffff, 32'(latched[1]), "de-hopped peak and bin");
-      expect_reg(XC_MON_RAW_TOTAL, 32'hff_ffff, 32'(latched[2]), "raw total");
-      expect_reg(XC_MON_DEHOP_TOTAL, 32'hff_ffff, 32'(latched[3]), "de-hopped total");
-      read_reg(XC_MON_EXCESS, data_scratch);
-    end
-    latched = filled;
-    while (!tdc.idle()) @(negedge clk);
-    wait_edge(edge_count + 4);
   end
 endtask

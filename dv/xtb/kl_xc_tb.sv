@@ -10,6 +10,22 @@ module kl_xc_tb;
   localparam int ResetEdges = 8;
   localparam int DrainEdges = 16;
 
+  // Monitor registers and rules of the interface specification
+  localparam logic [11:0] MonPeak = 12'h020;
+  localparam logic [11:0] MonMean = 12'h024;
+  localparam logic [11:0] MonTotalA = 12'h028;
+  localparam logic [11:0] MonTotalB = 12'h02c;
+  localparam logic [11:0] MonShots = 12'h030;
+  localparam logic [31:0] MonCfgReset = 32'h0060_4040;
+  localparam int IrqUndecided = 4;
+  localparam logic [31:0] IrqAll = 32'h1f;
+  localparam int StatusFlag = 21;
+  localparam int StatusUndecided = 22;
+  localparam int MonLatchEdges = 13;
+  localparam int MonBinShift = 7;
+  localparam int MonBinMax = 4095;
+  localparam int MonBinCount = 192;
+
   // Clock, reset and edge count. The clock starts low without a falling edge at time 0, which
   // some simulators would show to the driver and others not.
   logic            clk = 1'b0;
@@ -98,6 +114,7 @@ module kl_xc_tb;
   real                   echo_chance = 0.0;
   real                   interferer_chance = 0.0;
   int                    interferer_stamp = 4800;
+  int                    interferer_width = 256;
   int                    background_count = 0;
   int                    raw_span = 2048 + 256;
   int                    tau_ns                  [Lanes];
@@ -167,7 +184,7 @@ module kl_xc_tb;
         stamps.push_back(8 * (delay + tau_ns[lane]) + plant_rng.below(16));
       end
       if (plant_rng.chance(interferer_chance)) begin
-        stamps.push_back(interferer_stamp + plant_rng.below(256));
+        stamps.push_back(interferer_stamp + plant_rng.below(interferer_width));
       end
       repeat (background_count) stamps.push_back(plant_rng.below(8 * raw_span));
       foreach (stamps[index]) offsets.push_back(plant_rng.below((period > 2) ? period - 1 : 1));
@@ -374,11 +391,13 @@ module kl_xc_tb;
     return ctrl;
   endfunction
 
+  // Reserved bits set at random, so that a read shows they are dropped
   function automatic logic [31:0] random_mon_cfg(int window_max);
     logic [31:0] cfg = '0;
     cfg[7:0]   = 8'(rng.below(window_max + 1));
     cfg[15:8]  = 8'(rng.below(256));
-    cfg[31:16] = 16'(rng.below(64));
+    cfg[27:16] = 12'(rng.chance(0.2) ? rng.below(4096) : rng.below(64));
+    cfg[31:28] = 4'(rng.next());
     return cfg;
   endfunction
 

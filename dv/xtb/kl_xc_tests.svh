@@ -6,15 +6,15 @@ logic [31:0] data_scratch;
 
 task automatic setup_coding(int span, bit mon_en);
   load_table(0, CODE_ENTRIES);
-  write_reg(XC_IRQ_ENABLE, 32'hf);
+  write_reg(XC_IRQ_ENABLE, IrqAll);
   write_reg(XC_CTRL, ctrl_value(1, mon_en, span));
   code_on  = 1;
   span_now = span;
   new_targets(span);
 endtask
 
-function automatic logic [31:0] mon_cfg_value(int window, int ratio, int minimum);
-  return {16'(minimum), 8'(ratio), 8'(window)};
+function automatic logic [31:0] mon_cfg_value(int window, int k, int minimum);
+  return {4'h0, 12'(minimum), 8'(k), 8'(window)};
 endfunction
 
 task automatic read_index(output int index);
@@ -28,11 +28,11 @@ task automatic monitor_read();
       XC_STATUS,
       XC_IRQ_STATUS,
       XC_MON_COUNT,
-      XC_MON_RAW,
-      XC_MON_DEHOP,
-      XC_MON_RAW_TOTAL,
-      XC_MON_DEHOP_TOTAL,
-      XC_MON_EXCESS
+      MonPeak,
+      MonMean,
+      MonTotalA,
+      MonTotalB,
+      MonShots
   };
   logic [31:0] data;
   read_reg(picks[rng.below(8)], data);
@@ -212,23 +212,59 @@ task automatic test_saturate();
   sat_lane = -1;
 endtask
 
-// Windows with an uncoded pulsed source locked to the shots, which should be flagged
+// Each block of 16 entries holds eight delays from each half of the span, so that every window
+// of 16 shots opened at a block's first entry is decided
+task automatic balanced_table(int span);
+  int half = 1 << (span - 1);
+  for (int base = 0; base < CODE_ENTRIES; base += 16) begin
+    int upper[16];
+    foreach (upper[slot]) upper[slot] = slot % 2;
+    for (int slot = 15; slot > 0; slot--) begin
+      int pick = rng.below(slot + 1);
+      int held = upper[slot];
+      upper[slot] = upper[pick];
+      upper[pick] = held;
+    end
+    foreach (upper[slot]) begin
+      int delay = rng.below(half) + upper[slot] * half;
+      write_reg(12'(XC_TABLE_BASE + 4 * (base + slot)),
+                32'(delay | rng.below(1 << (DELAY_W - span)) << span));
+    end
+  end
+endtask
+
+// Windows of 16 shots, every one decided. An uncoded pulsed source locked to the shots comes back
+// within one 16 ns bin, or two when it straddles a boundary, and every window holding it is
+// flagged. Our echoes hop with the code and no window without the source is flagged.
 task automatic monitor_scene(bit interferer, int windows);
   logic [31:0] count;
+  logic [31:0] status;
   edge_limit = 64'((windows + 1) * 16 * 140 + 10_000);
-  setup_coding(8, 1);
-  write_reg(XC_MON_CFG, mon_cfg_value(16, 32, 24));
+  balanced_table(8);
+  write_reg(XC_IRQ_ENABLE, IrqAll);
+  write_reg(XC_MON_CFG, mon_cfg_value(16, 64, 16));
+  write_reg(XC_CTRL, ctrl_value(1, 1, 8));
+  code_on  = 1;
+  span_now = 8;
+  new_targets(8);
   echo_chance = 0.8;
   interferer_chance = interferer ? 0.6 : 0.0;
-  interferer_stamp = 512 * (4 + rng.below(30)) + 8 * rng.below(32);
+  interferer_stamp = 128 * (32 + rng.below(100)) + 8 * rng.below(16);
+  interferer_width = 128;
   background_count = 1;
   parity_rate = 0.01;
   start_laser(100, 130);
   run_for((windows + 1) * 16 * 115, 0.03, 0.0);
+  laser_on = 0;
+  wait_edge(edge_count + 64'(140 + MonLatchEdges));
   read_reg(XC_MON_COUNT, count);
+  read_reg(XC_IRQ_STATUS, status);
   $display("kl_xc_tb: %0d windows ended, %0d flagged", count[15:0], count[31:16]);
   if (count[15:0] < 16'(windows - 1)) report_error("fewer windows ended than planned");
-  if (interferer && count[31:16] == 0) report_error("no window flagged with the uncoded source");
+  if (status[IrqUndecided]) report_error("a window of a balanced table was undecided");
+  if (interferer && count[31:16] != count[15:0]) begin
+    report_error("a window with the uncoded source was not flagged");
+  end
   if (!interferer && count[31:16] != 0) report_error("a window flagged with no interferer");
 endtask
 
@@ -283,31 +319,38 @@ task automatic test_mon_window();
   for (int round = 0; round < 12; round++) begin
     at = edge_count + 64'(20);
     forced_strobes.push_back(at);
-    aim_read(at + 64'(5 + round % 3), (round % 2 == 0) ? XC_MON_COUNT : XC_MON_RAW_TOTAL);
-    wait_edge(at + 20);
+    aim_read(at + 64'(MonLatchEdges - 1 + round % 3), (round % 2 == 0) ? XC_MON_COUNT : MonTotalA);
+    wait_edge(at + 30);
   end
 
-  // Samples at the raw limit of 2,048 ns plus the span and at the de-hopped limit of 2,048 ns,
-  // on quiet lanes so that each is the only one offered
+  // Events in the last bin below NBINS and in the first bin from it, at span 9 (NBINS 160), on
+  // quiet lanes. Parity errors and early events count like any other.
   fill_rate = 0.0;
   echo_chance = 0.0;
   background_count = 0;
   for (int round = 0; round < 8; round++) begin
-    int limits[4] = '{
-        8 * (LISTEN_NS + 512) - 1,
-        8 * (LISTEN_NS + 512),
-        8 * LISTEN_NS - 1,
-        8 * LISTEN_NS
+    int nbins = 160;
+    int stamps[4] = '{
+        128 * nbins - 1,
+        128 * nbins,
+        128 * (nbins - 1) + rng.below(128),
+        128 * nbins + rng.below(TIME_MAX + 1 - 128 * nbins)
     };
+    logic [31:0] total_a;
+    logic [31:0] total_b;
     at = edge_count + 64'(10);
     forced_strobes.push_back(at);
     for (int index = 0; index < 4; index++) begin
-      aimed_events.push_back('{edge_index: at + 64'(2 * index + 1), lane: rng.below(Lanes),
-                             stamp: limits[index], after_delay: index >= 2});
+      tdc.push(rng.below(Lanes), at + 64'(2 * index + 1), stamps[index], rng.chance(0.3));
     end
     forced_strobes.push_back(at + 12);
-    aim_read(at + 20, XC_MON_RAW_TOTAL);
-    aim_read(at + 23, XC_MON_DEHOP_TOTAL);
+    wait_edge(at + 12 + 64'(MonLatchEdges) + 1);
+    read_reg(MonTotalA, total_a);
+    read_reg(MonTotalB, total_b);
+    if (total_a + total_b != 2) begin
+      report_error($sformatf("events at the bin limit: totals %0d and %0d, expected 2 in all",
+                             total_a, total_b));
+    end
   end
   fill_rate = 0.3;
   echo_chance = 0.5;
@@ -438,14 +481,21 @@ task automatic run_test(string name);
     "span_edges":  test_span_edges();
     "seq_corners": test_seq_corners();
     "irq_corners": test_irq_corners();
-    "mon_pointer": test_mon_pointer();
+    "mon_sets":    test_mon_sets();
     "saturate_all": test_saturate_all();
     "reset_edges": test_reset_edges();
     "mon_bin_max": test_mon_bin_max();
     "reset_access": test_reset_access();
     "mon_empty":   test_mon_empty();
+    "mon_all_lanes": test_mon_all_lanes();
+    "mon_bin_sat": test_mon_bin_sat();
+    "mon_end_event": test_mon_end_event();
+    "mon_terms":   test_mon_terms();
+    "mon_skewed":  test_mon_skewed();
+    "mon_cfg_mid": test_mon_cfg_mid();
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
 
 `include "kl_xc_corner_tests.svh"
+`include "kl_xc_monitor_tests.svh"
