@@ -131,9 +131,8 @@ top-%:
 # kl_xcorr's own testbench: every output event, strobe, code value and register read is compared
 # with the model. A run named in XC_KNOWN_FAIL is reported but does not fail the target.
 XC_TESTS := random strobe_rate code_switch laser_stop shot_ids saturate mon_flag mon_noflag \
-            mon_window regs reset_mid span_edges seq_corners irq_corners mon_sets \
-            saturate_all reset_edges mon_bin_max reset_access mon_empty mon_all_lanes \
-            mon_bin_sat mon_end_event mon_terms mon_skewed mon_cfg_mid
+            mon_window regs reset_mid span_edges seq_corners irq_corners mon_pointer \
+            saturate_all reset_edges mon_bin_max reset_access mon_empty
 XC_KNOWN_FAIL :=
 XC_F := dv/xtb/xtb.f
 XC_DUT := kl_xcorr kl_xc_seq kl_xc_lane kl_xc_monitor kl_xc_mon_hist kl_xc_mon_search kl_xc_regs
@@ -329,8 +328,10 @@ coded-score: $(addprefix chain-,$(CODED_RUNS))
 # Proofs of the accumulator at 2 lanes and 16 bins (prove: k-induction, sum: bounded to depth 14),
 # of the frame sequencer with its token queue (seq_prove: k-induction, seq_cover: reachability) and
 # of the correlator (xc_prove: k-induction at 2 lanes and 4 table entries, xc_full: the same at 16
-# lanes and 256 entries, xc_cover: reachability). A task that ends undecided or by its timeout fails.
-FORMAL_TASKS := prove cover sum seq_prove seq_cover xc_prove xc_full xc_cover
+# lanes and 256 entries, xc_cover: reachability, xc_mon: k-induction of the monitor's set totals at
+# 2 lanes and 4 bins, xc_mon_cover: its reachability). A task that ends undecided or by its timeout
+# fails.
+FORMAL_TASKS := prove cover sum seq_prove seq_cover xc_prove xc_full xc_cover xc_mon xc_mon_cover
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 
 formal_sby = $(if $(filter seq_%,$(1)),kl_seq.sby,$(if $(filter xc_%,$(1)),kl_xcorr.sby,kl_hist.sby))

@@ -2,13 +2,16 @@
 // input is free, the APB and the reset included, so coding, span, table and SEQ_CLEAR change at
 // any edge. We carry each event through our own copy of the lane pipeline with its shot number and
 // the code port value at its shot's strobe, and check that it leaves exactly once, keeps its shot
-// and loses exactly that delay.
+// and loses exactly that delay. With MONITOR set we also count each window's events per shot set
+// from the inputs and check the set totals that the monitor latches for it.
 module kl_xcorr_formal
   import kl_xc_pkg::*;
 #(
     parameter  bit INVARIANTS   = 1'b1,
     parameter  int LANES        = 2,
     parameter  int CODE_ENTRIES = 4,
+    parameter  bit MONITOR      = 1'b0,
+    parameter  int MON_BINS     = 4,
     localparam int INDEX_W      = $clog2(CODE_ENTRIES)
 ) (
     input logic                     clk,
@@ -107,7 +110,8 @@ module kl_xcorr_formal
 
   kl_xcorr #(
       .LANES       (LANES),
-      .CODE_ENTRIES(CODE_ENTRIES)
+      .CODE_ENTRIES(CODE_ENTRIES),
+      .MON_BINS    (MON_BINS)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -359,5 +363,282 @@ module kl_xcorr_formal
 
   logic unused_outputs;
   assign unused_outputs = ^{shot_id_o, prdata_o, pready_o, pslverr_o, irq_o, shot_id_i};
+
+  // Monitor: each window's set totals, counted from the inputs
+  if (MONITOR) begin : g_monitor
+    localparam int INPUT_EDGES = 2;
+    localparam int RESULT_EDGES = MON_LATCH_EDGES - INPUT_EDGES;
+    localparam int WINDOW_BITS = 2 * MON_TOTAL_W + 2 * MON_WINDOW_W + 1 + 2 * MON_K_W + MON_MIN_W
+        + SPAN_W;
+    localparam logic [MON_TOTAL_W-1:0] TOTAL_MAX = '1;
+    localparam int SEARCH_STAGES = 5;
+    localparam int SEARCH_FIRST = 2;
+    localparam int PRODUCT_STAGE = SEARCH_FIRST + SEARCH_STAGES;
+
+    typedef struct packed {
+      logic                   valid;
+      logic [MON_TOTAL_W-1:0] total_a;
+      logic [MON_TOTAL_W-1:0] total_b;
+    } totals_t;
+
+    function automatic logic [MON_TOTAL_W-1:0] total_add(input logic [MON_TOTAL_W-1:0] total,
+                                                         input int unsigned add);
+      return (32'(total) + add > 32'(TOTAL_MAX)) ? TOTAL_MAX : MON_TOTAL_W'(32'(total) + add);
+    endfunction
+
+    // A total with one stage of pending events applied, as the monitor will apply it
+    function automatic logic [MON_TOTAL_W-1:0] total_step(input logic [MON_TOTAL_W-1:0] total,
+                                                          input logic start, input int unsigned add);
+      return total_add(start ? '0 : total, add);
+    endfunction
+
+    function automatic int unsigned ones(input logic [LANES-1:0] lanes);
+      int unsigned count;
+      count = 0;
+      for (int lane = 0; lane < LANES; lane++) count += int'(lanes[lane]);
+      return count;
+    endfunction
+
+    logic [        SPAN_W-1:0]                span;
+    logic                                     strobe_set;
+    logic                                     event_set;
+    logic                                     shot_set_q;
+    logic [   INPUT_EDGES-1:0][    LANES-1:0] event_q;
+    logic [   INPUT_EDGES-1:0][    LANES-1:0][MON_BIN_W-1:0] bin_q;
+    logic [   INPUT_EDGES-1:0]                set_q;
+    logic [   INPUT_EDGES-1:0]                strobe_q;
+    logic                                     mon_en;
+    logic [  MON_WINDOW_W-1:0]                window;
+    logic                                     open_q;
+    logic [  MON_WINDOW_W-1:0]                shots_q;
+    logic [  MON_WINDOW_W-1:0]                length_q;
+    logic                                     strobe;
+    logic                                     window_end;
+    logic                                     window_start;
+    logic                                     taking;
+    int unsigned                              bins_used;
+    int unsigned                              counted;
+    logic [   MON_TOTAL_W-1:0]                total_a_q;
+    logic [   MON_TOTAL_W-1:0]                total_b_q;
+    totals_t                                  line_q          [RESULT_EDGES];
+    totals_t                                  latched_q;
+
+    assign span   = span_clamp(span_q);
+    assign mon_en = u_dut.u_cfg_if.mon_en_q;
+    assign window = u_dut.u_cfg_if.mon_window;
+
+    // Shot sets: the top bit of the fired delay within the span that masked it
+    assign strobe_set = (span != '0) && code_delay_o[span-1'b1];
+    assign event_set = shot_strobe_i ? strobe_set : shot_set_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        shot_set_q <= 1'b0;
+        event_q    <= '0;
+        set_q      <= '0;
+        strobe_q   <= '0;
+      end else begin
+        if (shot_strobe_i) begin
+          shot_set_q <= strobe_set;
+        end
+        event_q  <= {event_q[INPUT_EDGES-2:0], tdc_valid_i};
+        set_q    <= {set_q[INPUT_EDGES-2:0], event_set};
+        strobe_q <= {strobe_q[INPUT_EDGES-2:0], shot_strobe_i};
+      end
+      bin_q[0] <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        bin_q[0][lane] <= time_in[lane][XC_TS_W-1-:MON_BIN_W];
+      end
+      bin_q[INPUT_EDGES-1:1] <= bin_q[INPUT_EDGES-2:0];
+    end
+
+    // Windows at the monitor edge, two edges after the inputs
+    assign strobe = strobe_q[INPUT_EDGES-1];
+    assign window_end = mon_en && open_q && strobe && (shots_q == length_q);
+    assign window_start = mon_en && strobe && (!open_q || (shots_q == length_q));
+    assign taking = mon_en && (open_q || strobe);
+
+    always_comb begin
+      bins_used = 128 + (((1 << span) + 15) >> 4);
+      if (bins_used > MON_BINS) bins_used = MON_BINS;
+      counted = 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (taking && event_q[INPUT_EDGES-1][lane] && (bin_q[INPUT_EDGES-1][lane] < bins_used)) begin
+          counted++;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        open_q    <= 1'b0;
+        shots_q   <= '0;
+        length_q  <= '0;
+        total_a_q <= '0;
+        total_b_q <= '0;
+        latched_q <= '0;
+        for (int stage = 0; stage < RESULT_EDGES; stage++) line_q[stage] <= '0;
+      end else begin
+        if (!mon_en) begin
+          open_q <= 1'b0;
+        end else if (window_start) begin
+          open_q   <= 1'b1;
+          shots_q  <= MON_WINDOW_W'(1);
+          length_q <= (window == '0) ? MON_WINDOW_W'(1) : window;
+        end else if (open_q && strobe) begin
+          shots_q <= shots_q + 1'b1;
+        end
+        total_a_q <= total_step(total_a_q, window_start, set_q[INPUT_EDGES-1] ? 0 : counted);
+        total_b_q <= total_step(total_b_q, window_start, set_q[INPUT_EDGES-1] ? counted : 0);
+        line_q[0] <= '{valid: window_end, total_a: total_a_q, total_b: total_b_q};
+        for (int stage = 1; stage < RESULT_EDGES; stage++) line_q[stage] <= line_q[stage-1];
+        if (line_q[RESULT_EDGES-1].valid) begin
+          latched_q <= line_q[RESULT_EDGES-1];
+        end
+      end
+    end
+
+    // Every window's result is reported at its fixed edge, and the latched set totals are always
+    // those of the last window that ended, counted from the inputs
+    always_comb begin
+      if (started) begin
+        assert (u_dut.u_mon_if.window_done == line_q[RESULT_EDGES-1].valid);
+        assert (u_dut.u_mon_if.total_a == latched_q.total_a);
+        assert (u_dut.u_mon_if.total_b == latched_q.total_b);
+      end
+    end
+
+    // Invariants that make the proof inductive: our window, shot set and input stages agree with
+    // the monitor's, our running totals are the monitor's with its two pending stages applied, and
+    // each window on its way to the latches has our totals in every stage it passes.
+    logic [        MON_TOTAL_W-1:0]                   hist_a;
+    logic [        MON_TOTAL_W-1:0]                   hist_b;
+    logic [        MON_TOTAL_W-1:0]                   pending_a;
+    logic [        MON_TOTAL_W-1:0]                   pending_b;
+    logic [        MON_TOTAL_W-1:0]                   ahead_a;
+    logic [        MON_TOTAL_W-1:0]                   ahead_b;
+    logic                                             hist_set;
+    logic                                             hist_start;
+    int unsigned                                      hist_events;
+    logic                                             capture_set;
+    logic                                             capture_start;
+    int unsigned                                      capture_events;
+    logic [SEARCH_STAGES-1:0]                         search_valid;
+    logic [SEARCH_STAGES-1:0][         WINDOW_BITS-1:0] search_payload;
+    totals_t                                          stage_totals[RESULT_EDGES];
+
+    assign hist_a         = u_dut.u_monitor.u_hist.total_a_q;
+    assign hist_b         = u_dut.u_monitor.u_hist.total_b_q;
+    assign hist_set       = u_dut.u_monitor.u_hist.set_q;
+    assign hist_start     = u_dut.u_monitor.u_hist.start_q;
+    assign hist_events    = int'(u_dut.u_monitor.u_hist.events_q);
+    assign capture_set    = u_dut.u_monitor.set_q;
+    assign capture_start  = u_dut.u_monitor.start_q;
+    assign capture_events = ones(u_dut.u_monitor.hit_q);
+
+    assign pending_a = total_step(hist_a, hist_start, hist_set ? 0 : hist_events);
+    assign pending_b = total_step(hist_b, hist_start, hist_set ? hist_events : 0);
+    assign ahead_a = total_step(pending_a, capture_start, capture_set ? 0 : capture_events);
+    assign ahead_b = total_step(pending_b, capture_start, capture_set ? capture_events : 0);
+
+    assign search_valid = {
+      u_dut.u_monitor.u_search.g_level[8].out_valid,
+      u_dut.u_monitor.u_search.g_level[7].out_valid,
+      u_dut.u_monitor.u_search.g_level[5].out_valid,
+      u_dut.u_monitor.u_search.g_level[3].out_valid,
+      u_dut.u_monitor.u_search.g_level[1].out_valid
+    };
+    assign search_payload = {
+      u_dut.u_monitor.u_search.g_level[8].out_payload,
+      u_dut.u_monitor.u_search.g_level[7].out_payload,
+      u_dut.u_monitor.u_search.g_level[5].out_payload,
+      u_dut.u_monitor.u_search.g_level[3].out_payload,
+      u_dut.u_monitor.u_search.g_level[1].out_payload
+    };
+
+    // The monitor's copy of each stage: valid, and the totals where the stage holds them
+    always_comb begin
+      stage_totals[0] = '{valid: u_dut.u_monitor.end_q, total_a: pending_a, total_b: pending_b};
+      stage_totals[1] = '{valid: u_dut.u_monitor.u_hist.end_q, total_a: hist_a, total_b: hist_b};
+      for (int stage = 0; stage < SEARCH_STAGES; stage++) begin
+        stage_totals[SEARCH_FIRST+stage] = '{
+            valid: search_valid[stage],
+            total_a: search_payload[stage][WINDOW_BITS-1-:MON_TOTAL_W],
+            total_b: search_payload[stage][WINDOW_BITS-1-MON_TOTAL_W-:MON_TOTAL_W]
+        };
+      end
+      stage_totals[PRODUCT_STAGE] = '{
+          valid: u_dut.u_monitor.product_valid_q,
+          total_a: u_dut.u_monitor.product_outcome_q.total_a,
+          total_b: u_dut.u_monitor.product_outcome_q.total_b
+      };
+      stage_totals[PRODUCT_STAGE+1] = '{
+          valid: u_dut.u_monitor.mean_valid_q,
+          total_a: u_dut.u_monitor.mean_outcome_q.total_a,
+          total_b: u_dut.u_monitor.mean_outcome_q.total_b
+      };
+      stage_totals[PRODUCT_STAGE+2] = '{
+          valid: u_dut.u_monitor.excess_valid_q,
+          total_a: u_dut.u_monitor.excess_outcome_q.total_a,
+          total_b: u_dut.u_monitor.excess_outcome_q.total_b
+      };
+      stage_totals[PRODUCT_STAGE+3] = '{
+          valid: u_dut.u_monitor.square_valid_q,
+          total_a: u_dut.u_monitor.square_outcome_q.total_a,
+          total_b: u_dut.u_monitor.square_outcome_q.total_b
+      };
+    end
+
+    if (INVARIANTS) begin : g_invariants
+      always_comb begin
+        if (started) begin
+          assert (shot_set_q == u_dut.u_seq.shot_set_q);
+          assert (set_q[0] == u_dut.u_seq.shot_set_q);
+          assert (set_q[1] == u_dut.u_seq.set_s2_q);
+          assert (strobe_q[0] == u_dut.u_seq.strobe_s1_q);
+          assert (strobe_q[1] == u_dut.u_seq.strobe_s2_q);
+          for (int lane = 0; lane < LANES; lane++) begin
+            assert (event_q[0][lane] == lane_valid_q[lane]);
+            assert (event_q[1][lane] == lane_event_q[lane]);
+            if (event_q[0][lane]) begin
+              assert (bin_q[0][lane] == lane_time_q[lane][XC_TS_W-1-:MON_BIN_W]);
+            end
+            if (event_q[1][lane]) begin
+              assert (bin_q[1][lane] == lane_raw_time_q[lane][XC_TS_W-1-:MON_BIN_W]);
+            end
+          end
+          assert (open_q == u_dut.u_monitor.open_q);
+          if (open_q) begin
+            assert (shots_q == u_dut.u_monitor.shots_q);
+            assert (length_q == u_dut.u_monitor.length_q);
+            assert (shots_q <= length_q);
+            assert (length_q != '0);
+          end
+          assert (total_a_q == ahead_a);
+          assert (total_b_q == ahead_b);
+          for (int stage = 0; stage < RESULT_EDGES; stage++) begin
+            assert (line_q[stage].valid == stage_totals[stage].valid);
+            if (line_q[stage].valid) begin
+              assert (line_q[stage].total_a == stage_totals[stage].total_a);
+              assert (line_q[stage].total_b == stage_totals[stage].total_b);
+            end
+          end
+          assert (u_dut.u_mon_if.total_a == latched_q.total_a);
+          assert (u_dut.u_mon_if.total_b == latched_q.total_b);
+        end
+      end
+    end
+
+    // Reachability: windows ending with events of both sets, at an edge that brings events of the
+    // next window, and two windows on their way to the latches at once
+    always_comb begin
+      if (started) begin
+        cover (line_q[RESULT_EDGES-1].valid && (line_q[RESULT_EDGES-1].total_a != '0)
+            && (line_q[RESULT_EDGES-1].total_b != '0));
+        cover (window_end && (counted != 0) && (total_a_q != '0));
+        cover (line_q[RESULT_EDGES-1].valid && line_q[RESULT_EDGES-3].valid);
+      end
+    end
+  end
 
 endmodule
