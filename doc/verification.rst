@@ -438,12 +438,12 @@ reset with events in the lanes, the index wrapping, and a strobe at the edge of 
 at the index. The harness, its helper invariants and the planted faults that each proof catches are
 described in the section "Correlator" of the formal proofs' README.
 
-``make mutants`` holds ten rows for the correlator (M34 to M43), five in control logic and five in
-data, drawn from its sequencer, lanes, monitor and register file by the same script, seed and
-operators as the rows of ``kl_top``. Each row runs ``make xcorr-quick``, which is the ``random``,
-``code_switch``, ``laser_stop``, ``mon_flag``, ``mon_window`` and ``regs`` tests on seed 1. M38 only
-widens the zero extension of one operand of the monitor's raw-excess compare, so it is proved
-equivalent on the monitor instead of being killed.
+``make mutants`` holds seven rows for the correlator (M34 to M36, M39 and M41 to M43), drawn from
+its sequencer, lanes and register file by the same script, seed and operators as the rows of
+``kl_top``. Each row runs ``make xcorr-quick``, which is the ``random``, ``code_switch``,
+``laser_stop``, ``mon_flag``, ``mon_window`` and ``regs`` tests on seed 1. The three rows drawn from
+the first monitor (M37, M38 and M40) left the table when the monitor was rebuilt on two shot sets,
+because their lines are gone.
 
 We also probed the correlator's testbench beyond those rows with 68 one-line faults, applied to
 copies of the RTL and spread over the sequencer (14), the lanes (13), the monitor (23) and the
