@@ -369,7 +369,7 @@ module kl_xcorr_formal
     localparam int INPUT_EDGES = 2;
     localparam int RESULT_EDGES = MON_LATCH_EDGES - INPUT_EDGES;
     localparam int WINDOW_BITS = 2 * MON_TOTAL_W + 2 * MON_WINDOW_W + 1 + 2 * MON_K_W + MON_MIN_W
-        + SPAN_W;
+        + MON_RECIP_W;
     localparam logic [MON_TOTAL_W-1:0] TOTAL_MAX = '1;
     localparam int SEARCH_STAGES = 5;
     localparam int SEARCH_FIRST = 2;
@@ -544,16 +544,16 @@ module kl_xcorr_formal
     assign search_valid = {
       u_dut.u_monitor.u_search.g_level[8].out_valid,
       u_dut.u_monitor.u_search.g_level[7].out_valid,
-      u_dut.u_monitor.u_search.g_level[5].out_valid,
-      u_dut.u_monitor.u_search.g_level[3].out_valid,
-      u_dut.u_monitor.u_search.g_level[1].out_valid
+      u_dut.u_monitor.u_search.g_level[6].out_valid,
+      u_dut.u_monitor.u_search.g_level[4].out_valid,
+      u_dut.u_monitor.u_search.g_level[2].out_valid
     };
     assign search_payload = {
       u_dut.u_monitor.u_search.g_level[8].out_payload,
       u_dut.u_monitor.u_search.g_level[7].out_payload,
-      u_dut.u_monitor.u_search.g_level[5].out_payload,
-      u_dut.u_monitor.u_search.g_level[3].out_payload,
-      u_dut.u_monitor.u_search.g_level[1].out_payload
+      u_dut.u_monitor.u_search.g_level[6].out_payload,
+      u_dut.u_monitor.u_search.g_level[4].out_payload,
+      u_dut.u_monitor.u_search.g_level[2].out_payload
     };
 
     // The monitor's copy of each stage: valid, and the totals where the stage holds them

@@ -115,10 +115,20 @@ module kl_xc_mon_hist
   logic [BINS-1:0][MON_CNT_W-1:0] count_a_q;
   logic [BINS-1:0][MON_CNT_W-1:0] count_b_q;
 
+  logic [BINS-1:0][MON_CNT_W-1:0] count_sum;
+
+  // One adder per bin serves the set of the current shot, and the other set holds or restarts
+  always_comb begin
+    for (int bin = 0; bin < BINS; bin++) begin
+      count_sum[bin] =
+          count_up(start_q ? '0 : (set_q ? count_b_q[bin] : count_a_q[bin]), add_q[bin]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int bin = 0; bin < BINS; bin++) begin
-      count_a_q[bin] <= count_up(start_q ? '0 : count_a_q[bin], set_q ? '0 : add_q[bin]);
-      count_b_q[bin] <= count_up(start_q ? '0 : count_b_q[bin], set_q ? add_q[bin] : '0);
+      count_a_q[bin] <= set_q ? (start_q ? '0 : count_a_q[bin]) : count_sum[bin];
+      count_b_q[bin] <= set_q ? count_sum[bin] : (start_q ? '0 : count_b_q[bin]);
     end
   end
 

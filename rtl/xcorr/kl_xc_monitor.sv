@@ -39,6 +39,7 @@ module kl_xc_monitor
     logic [K_SQUARE_W-1:0]   k_square;
     logic [MON_MIN_W-1:0]    min;
     logic [SPAN_W-1:0]       span;
+    logic [MON_RECIP_W-1:0]  recip;
     logic [MON_WINDOW_W-1:0] length;
   } scaled_settings_t;
 
@@ -50,7 +51,7 @@ module kl_xc_monitor
     logic                    undecided;
     logic [K_SQUARE_W-1:0]   k_square;
     logic [MON_MIN_W-1:0]    min;
-    logic [SPAN_W-1:0]       span;
+    logic [MON_RECIP_W-1:0]  recip;
   } window_t;
 
   // Fields that go to the latches unchanged
@@ -186,6 +187,7 @@ module kl_xc_monitor
           k_square: K_SQUARE_W'(end_settings_q.k) * K_SQUARE_W'(end_settings_q.k),
           min: end_settings_q.min,
           span: end_settings_q.span,
+          recip: mon_recip(end_settings_q.span),
           length: end_settings_q.length
       };
     end
@@ -214,7 +216,7 @@ module kl_xc_monitor
           undecided: undecided,
           k_square: scaled_q.k_square,
           min: scaled_q.min,
-          span: scaled_q.span
+          recip: scaled_q.recip
       };
 
   kl_xc_mon_search #(
@@ -244,7 +246,7 @@ module kl_xc_monitor
   logic     [ K_SQUARE_W-1:0] product_k_square_q;
   logic     [  MON_MIN_W-1:0] product_min_q;
 
-  assign recip = mon_recip(searched.span);
+  assign recip = searched.recip;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
