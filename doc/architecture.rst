@@ -409,7 +409,7 @@ slaves and interrupts.
     TDC lanes x16 --> kl_xcorr: de-hop lane x16 ---------------------------------> kl_top lanes x16
     slot strobe + ID --> code sequencer (256 x 10-bit table) -- strobe + ID, same latency --> kl_top
                            | code_delay_o --> laser driver
-                         interference monitor (raw and de-hopped coarse histograms) --> flag, irq
+                         interference monitor (raw bins of two shot sets, every event) --> flag, irq
     APB <--> kl_xcorr registers (control, code table, counters, monitor results)
 
 How coding works
@@ -483,24 +483,43 @@ comes up to the span later than without coding.
 Interference monitor
 ~~~~~~~~~~~~~~~~~~~~
 
-De-hopping rejects an uncoded interferer on its own, but software wants to know that one is there. The
-monitor compares where events bunch up in raw time with where they bunch up in de-hopped time. Our own
-echoes are sharp in de-hopped time and spread over the span in raw time. An uncoded interferer is sharp
-in raw time and spread in de-hopped time. A peak-over-mean test on one histogram cannot tell these apart
-(a strong target spread over four raw bins looks like an interferer over a bright background), so the
-monitor flags only when the raw peak stands out by more than a set ratio over the de-hopped peak.
+De-hopping rejects an uncoded interferer on its own, but software wants to know that one is there. Our
+own echoes hop with the code in raw time, while an uncoded pulsed source comes back at the same raw
+time in every shot. The monitor therefore splits the shots of a window into two sets by the top bit of
+their delay within the span. At a 256 ns span, set A fired in the first 128 ns and set B in the second,
+so an echo of ours lands in different raw bins in the two sets, apart from one shared bin, while an
+uncoded source lands in the same bin in both. The statistic of a bin is the smaller of its two counts,
+and the window is flagged when the largest of these minima stands out from their mean by more than a
+minimum count and by more than K times the square root of the mean. The root term keeps full sun from
+flagging on its Poisson noise. A window whose shots fall nearly all in one set cannot be judged and is
+reported as undecided.
 
-It takes one sample per cycle, round-robin among the lanes that carry a good event, into a raw histogram
-of 64 bins of 64 ns and a de-hopped one of 64 bins of 32 ns. Only one bin of each changes per cycle, so
-the peak is tracked as the bins fill instead of being searched for at the end, and the window's result
-is ready a few cycles after its last strobe. The raw mean is taken over the bins that can hold events,
-33 to 48 of them depending on the span, and not over all 64. In sunlight the raw bins beyond 2,048 ns
-plus the span stay empty, and a mean over 64 bins would make every sunlit bin look like a peak.
+Every valid event of every lane counts, parity errors and early events included, because an uncoded
+source and our own echoes reach all 16 lanes within the same few cycles. The first monitor took one
+sample per cycle and kept about one in sixteen of those photons while it kept spread-out sunlight
+almost whole, so it missed nearly every interferer. Each lane now decodes its 16 ns raw bin as two
+one-hot halves, each bin counts the lanes that hit it in a small adder tree, and the next stage adds
+that count to the bin of the current shot's set. There are 192 bins, which cover 2,048 ns plus the
+largest span, with one 12-bit saturating counter per bin and set, and one adder per bin that serves
+the set of the current shot.
+
+A window's end must not hold up the next window, and with fast strobes windows can end at consecutive
+edges. At the end the search takes the per-bin minima straight from the counters, while the counters
+restart with the events of the new window at the same edge, so no event is lost at the boundary. The
+search is a pairwise tree over the minima in eight levels, registered after levels 2, 4, 6, 7 and 8,
+which gives the peak, its bin and the sum of the minima and takes a new window every cycle. The mean
+is the sum times a constant reciprocal of the bin count (exact for every sum that can occur), and the
+excess and the squared flag terms follow in their own stages, so every window's result latches a fixed
+13 edges after the strobe that ends it. The monitor needs about 50,000 cells, most of them in the 384
+counters with their adders and the 192 per-bin lane counts, which makes ``kl_xcorr`` about 78,000
+cells in synthesis.
 
 Reset
 ~~~~~
 
 While ``kl_xcorr`` is in reset its outputs are low, so ``kl_top`` sees neither events nor strobes and
-closes an open frame by its listen timeout, and the laser fires uncoded. Events in the lane pipelines
+the laser fires uncoded. ``kl_top`` closes an open frame by its listen timeout only once the frame's span
+has reached ``SHOTS_PER_FRAME``, and otherwise keeps it open until strobes resume or software clears its
+``ENABLE``. Events in the lane pipelines
 when reset comes are lost. The code table is reset to zero with the rest, so software must load it
 again before it turns coding on.
