@@ -211,7 +211,8 @@ module kl_xc_mon_chk
   end
 
   // Results on their way to the latches
-  expected_t result_line[RESULT_EDGES];
+  expected_t result_line [RESULT_EDGES];
+  expected_t result_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -262,14 +263,15 @@ module kl_xc_mon_chk
       (total_a == expected_now.total_a) && (total_b == expected_now.total_b));
 
   // One result per window end, at the fixed edge, and latches that move only then
+  assign result_last = result_line[RESULT_EDGES-1];
+
   a_done_per_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      window_done == result_line[RESULT_EDGES-1].valid);
+  assert property (@(posedge clk) disable iff (!rst_n) window_done == result_last.valid);
   a_flag_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) (flag_now || undecided_now) |-> window_done);
   a_results :
   assert property (@(posedge clk) disable iff (!rst_n) window_done |=> latched == $past(
-      result_line[RESULT_EDGES-1]
+      result_last
   ));
   a_latches_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !window_done |=> $stable(

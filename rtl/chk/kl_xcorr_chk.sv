@@ -251,6 +251,7 @@ module kl_xcorr_chk
   logic        [    MON_TOTAL_W-1:0]                           mon_sum_a_q;
   logic        [    MON_TOTAL_W-1:0]                           mon_sum_b_q;
   mon_totals_t                                                 mon_line_q   [MON_RESULT_EDGES];
+  mon_totals_t                                                 mon_last;
 
   function automatic logic [MON_TOTAL_W-1:0] mon_add(input logic [MON_TOTAL_W-1:0] total,
                                                      input int unsigned add);
@@ -335,15 +336,16 @@ module kl_xcorr_chk
 
   // Every window is reported once, at its fixed edge, with the events of its own shots, none lost
   // or counted twice across its edges
+  assign mon_last = mon_line_q[MON_RESULT_EDGES-1];
+
   a_mon_window_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      window_done == mon_line_q[MON_RESULT_EDGES-1].valid);
+  assert property (@(posedge clk) disable iff (!rst_n) window_done == mon_last.valid);
 
   a_mon_set_totals :
   assert property (@(posedge clk) disable iff (!rst_n) window_done |=> (mon_total_a == $past(
-      mon_line_q[MON_RESULT_EDGES-1].total_a
+      mon_last.total_a
   )) && (mon_total_b == $past(
-      mon_line_q[MON_RESULT_EDGES-1].total_b
+      mon_last.total_b
   )));
 
 endmodule
