@@ -131,8 +131,9 @@ top-%:
 # kl_xcorr's own testbench: every output event, strobe, code value and register read is compared
 # with the model. A run named in XC_KNOWN_FAIL is reported but does not fail the target.
 XC_TESTS := random strobe_rate code_switch laser_stop shot_ids saturate mon_flag mon_noflag \
-            mon_window regs reset_mid span_edges seq_corners irq_corners mon_pointer \
-            saturate_all reset_edges mon_bin_max reset_access mon_empty
+            mon_window regs reset_mid span_edges seq_corners irq_corners mon_sets \
+            saturate_all reset_edges mon_bin_max reset_access mon_empty mon_all_lanes \
+            mon_bin_sat mon_end_event mon_terms mon_skewed mon_cfg_mid
 XC_KNOWN_FAIL :=
 XC_F := dv/xtb/xtb.f
 XC_DUT := kl_xcorr kl_xc_seq kl_xc_lane kl_xc_monitor kl_xc_mon_hist kl_xc_mon_search kl_xc_regs
