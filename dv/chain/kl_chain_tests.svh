@@ -195,6 +195,17 @@ localparam real GlassHigh = 5.0;
 // Width in ns of the raw times at which the pixels see the pulsed sensor
 real interferer_spread = 16.0;
 
+// Shots of a monitor window, each window a scene of its own
+int window_shots = FrameShots;
+
+// Monitor latches of the interface specification
+localparam logic [11:0] MonPeak = 12'h020;
+localparam logic [11:0] MonMean = 12'h024;
+localparam logic [11:0] MonTotalA = 12'h028;
+localparam logic [11:0] MonTotalB = 12'h02c;
+localparam logic [11:0] MonShots = 12'h030;
+localparam int MonLatchEdges = 13;
+
 function automatic kl_coded_scene monitor_scene(int window);
   kl_coded_scene scene = new();
   bit interfered = (window % 2 == 0);
@@ -218,7 +229,7 @@ function automatic kl_coded_scene monitor_scene(int window);
     if (kind == MONITOR_FOG) scene.fog_amplitude[pixel] = rng.range(1.0, 10.0);
     if (kind == MONITOR_RAIN) begin
       repeat (1 + rng.below(3)) begin
-        int first = rng.below(FrameShots - 8);
+        int first = rng.below(window_shots - 8);
         scene.add_raindrop(pixel, rng.range(20.0, 300.0), rng.range(1.0, 5.0), first,
                            first + 4 + rng.below(24));
       end
@@ -243,36 +254,53 @@ endfunction
 
 // Monitor latches read after each window, which ends at the first strobe of the next one.
 // +interferer_spread sets the width in ns of the raw times at which the pixels see the pulsed
-// sensor (16 by default).
+// sensor (16 by default). +mon_window, +mon_k and +mon_min give MON_CFG (its reset value by
+// default), and a window of +mon_window shots holds one scene.
 task automatic test_monitor();
   int windows = 48;
-  void'($value$plusargs("interferer_spread=%f", interferer_spread));
+  int mon_k = 64;
+  int mon_min = 96;
   longint unsigned first_edge;
   logic [31:0] count;
   logic [31:0] status;
   logic [31:0] data;
   int unsigned flagged_before = 0;
+  void'($value$plusargs("interferer_spread=%f", interferer_spread));
   void'($value$plusargs("windows=%d", windows));
+  void'($value$plusargs("mon_window=%d", window_shots));
+  void'($value$plusargs("mon_k=%d", mon_k));
+  void'($value$plusargs("mon_min=%d", mon_min));
+  if (window_shots < 16 || window_shots > 255) $fatal(1, "monitor window of %0d shots", window_shots);
+  stim.frame_shots = window_shots;
   random_code_table();
+  xc_write(kl_xc_pkg::XC_MON_CFG, {4'h0, 12'(mon_min), 8'(mon_k), 8'(window_shots)});
   chain_start(1, 1);
   first_edge = next_shot_edge;
-  for (int window = 0; window < windows; window++) plan_frame(monitor_scene(window));
+  for (int window = 0; window < windows; window++) begin
+    kl_coded_scene scene = monitor_scene(window);
+    for (int shot = 0; shot < window_shots; shot++) plan_shot(scene, shot, next_frame);
+    next_frame++;
+  end
   plan_shot(null, 0, next_frame);
   for (int window = 0; window < windows; window++) begin
-    wait_edge(shot_edge(first_edge, (window + 1) * FrameShots) + 64'(kl_xc_pkg::MON_LATCH_EDGES + 2));
+    wait_edge(shot_edge(first_edge, (window + 1) * window_shots) + 64'(MonLatchEdges + 2));
     xc_read(kl_xc_pkg::XC_MON_COUNT, count);
     xc_read(kl_xc_pkg::XC_STATUS, status);
-    xc_read(kl_xc_pkg::XC_MON_RAW, data);
-    xc_read(kl_xc_pkg::XC_MON_DEHOP, data);
-    xc_read(kl_xc_pkg::XC_MON_RAW_TOTAL, data);
-    xc_read(kl_xc_pkg::XC_MON_DEHOP_TOTAL, data);
-    xc_read(kl_xc_pkg::XC_MON_EXCESS, data);
+    xc_read(MonPeak, data);
+    xc_read(MonMean, data);
+    xc_read(MonTotalA, data);
+    xc_read(MonTotalB, data);
+    xc_read(MonShots, data);
     if (count[15:0] != 16'(window + 1)) begin
       report_error($sformatf("MON_COUNT reads %0d windows after window %0d", count[15:0], window));
     end
     if (int'(count[31:16]) - int'(flagged_before) != int'(status[21])) begin
       report_error($sformatf("window %0d: flagged count went from %0d to %0d, STATUS.FLAG %0b",
                              window, flagged_before, count[31:16], status[21]));
+    end
+    if (data[7:0] + data[23:16] != 8'(window_shots)) begin
+      report_error($sformatf("window %0d: MON_SHOTS %08h for %0d shots", window, data,
+                             window_shots));
     end
     flagged_before = count[31:16];
   end
