@@ -188,15 +188,23 @@ GHOST_SEEDS  := 1 2 3 4 5 6 7 8
 GHOST_FRAMES := 16
 SWEEP_SEEDS  := 1 2
 SWEEP_FRAMES := 28
+# Monitor settings chosen on the tuning seeds by make xcorr-monitor-tune and scored on others. The
+# wide runs, printed only, see the pulsed sensor over 32 ns across the pixels instead of 16.
 MONITOR_SEEDS := 1 2 3 4 5 6 7 8 9
+MONITOR_WIDE_SEEDS := 1 2
+MONITOR_TUNE_SEEDS := 101 102 103 104 105 106
+MONITOR_TUNE_LENGTHS := 32 64 128
 MONITOR_WINDOWS := 48
+MONITOR_CFG := +mon_window=64 +mon_k=0 +mon_min=225
+MONITOR_CHECK_OPTS := -G TOP_EN=0 +windows=16 $(MONITOR_CFG)
 GHOST_RUNS   := $(foreach s,$(GHOST_SEEDS),ghost-on.$(s) ghost-off.$(s)) \
                 $(foreach s,$(SWEEP_SEEDS),ghost-sweep.$(s))
 SPREAD_SEEDS := 1
 CONTROL_SEEDS := 1
 GHOST_RUNS   += $(foreach s,$(SPREAD_SEEDS),ghost-spread.$(s)) \
                 $(foreach s,$(CONTROL_SEEDS),ghost-none.$(s))
-MONITOR_RUNS := $(foreach s,$(MONITOR_SEEDS),monitor.$(s))
+MONITOR_RUNS := $(foreach s,$(MONITOR_SEEDS),monitor.$(s)) \
+                $(foreach s,$(MONITOR_WIDE_SEEDS),monitor-wide.$(s))
 # Coded operation of the core: its weather and ranging scenes behind the correlator, the weather
 # scenes again at PROM_K 3.0, and a sweep of hard-target peak SNR at PROM_K 3.0 and 8.0
 CODED_SWEEP_FRAMES := 128
@@ -246,7 +254,7 @@ chain-ghost-none.%:
 # The monitor runs the correlator alone on the plant. One short run is checked against the model,
 # and the score runs keep their events out of the scene, since the score reads only the latches.
 chain-monitor-check.%:
-	$(call chain_run,monitor-check.$*,monitor,$*,-G TOP_EN=0 +windows=16,$(XC_DUT),--xcorr-only)
+	$(call chain_run,monitor-check.$*,monitor,$*,$(MONITOR_CHECK_OPTS),$(XC_DUT),--xcorr-only)
 
 # $(1) run name, $(2) seed, $(3) simulator options
 define monitor_run
@@ -264,16 +272,22 @@ define monitor_run
 endef
 
 chain-monitor.%:
-	$(call monitor_run,monitor.$*,$*,)
+	$(call monitor_run,monitor.$*,$*,$(MONITOR_CFG))
 
-# The pulsed sensor seen over 32 ns across the pixels instead of 16, outside make test
 chain-monitor-wide.%:
-	$(call monitor_run,monitor-wide.$*,$*,+interferer_spread=32)
+	$(call monitor_run,monitor-wide.$*,$*,+interferer_spread=32 $(MONITOR_CFG))
 
-xcorr-monitor-wide: $(foreach s,$(MONITOR_SEEDS),chain-monitor-wide.$(s))
-	$(PYTHON) dv/chain/kl_monitor_score.py \
-	  $(foreach s,$(MONITOR_SEEDS),--run $(BUILD)/chain/monitor-wide.$(s)) \
-	  --report $(BUILD)/monitor_wide_score.txt
+# Tuning runs, named monitor-tune.LENGTH.SEED, and the K and MIN that each window length would
+# need, outside make test
+chain-monitor-tune.%:
+	$(call monitor_run,monitor-tune.$*,$(subst .,,$(suffix $*)),+mon_window=$(basename $*))
+
+MONITOR_TUNE_RUNS := $(foreach w,$(MONITOR_TUNE_LENGTHS),\
+                       $(foreach s,$(MONITOR_TUNE_SEEDS),monitor-tune.$(w).$(s)))
+.PHONY: xcorr-monitor-tune
+xcorr-monitor-tune: $(addprefix chain-,$(MONITOR_TUNE_RUNS))
+	$(PYTHON) dv/chain/kl_monitor_score.py --tune \
+	  $(addprefix --run $(BUILD)/chain/,$(MONITOR_TUNE_RUNS)) --report $(BUILD)/monitor_tune.txt
 
 chain-coded-weather.%:
 	$(call chain_run,coded-weather.$*,coded_weather,$*,,$(XC_DUT) kl_top,$(CHECK_FLAGS))
@@ -313,6 +327,7 @@ xcorr-ghost-score: $(addprefix chain-,$(GHOST_RUNS))
 xcorr-monitor-score: $(addprefix chain-,$(MONITOR_RUNS))
 	@$(PYTHON) dv/chain/kl_monitor_score.py \
 	  $(foreach s,$(MONITOR_SEEDS),--run $(BUILD)/chain/monitor.$(s)) \
+	  $(foreach s,$(MONITOR_WIDE_SEEDS),--wide $(BUILD)/chain/monitor-wide.$(s)) \
 	  --report $(BUILD)/monitor_score.txt; $(score_verdict)
 
 # Coded operation of the core: fog, rain and hard-target figures of the weather scenes, range error
