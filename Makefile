@@ -310,7 +310,7 @@ chain-%:
 # A score exits 3 when it ran in full and a target was missed, and 1 when it could not run or its
 # scenes test nothing. A score named in KNOWN_MISS is reported on a miss but does not fail the
 # target; the README lists each miss with its figure.
-KNOWN_MISS := xcorr-ghost-score xcorr-monitor-score
+KNOWN_MISS := xcorr-monitor-score
 score_verdict = status=$$?; if [ $$status -eq 3 ] && echo " $(KNOWN_MISS) " | grep -q " $@ "; then \
 	  echo "KNOWN MISS $@ (see the README)"; else exit $$status; fi
 
