@@ -12,6 +12,13 @@ module kl_gl_xcorr_xstart_tb;
   localparam int SpanLog2 = 8;
   localparam real EventRate = 0.1;
   localparam real ParityErrorRate = 0.02;
+
+  // Monitor latches of the interface specification
+  localparam logic [11:0] MonPeak = 12'h020;
+  localparam logic [11:0] MonMean = 12'h024;
+  localparam logic [11:0] MonTotalA = 12'h028;
+  localparam logic [11:0] MonTotalB = 12'h02c;
+  localparam logic [11:0] MonShots = 12'h030;
   localparam logic [11:0] UnmappedAddress = 12'h200;
 
   logic                        clk;
@@ -154,11 +161,11 @@ module kl_gl_xcorr_xstart_tb;
         XC_MON_CFG,
         XC_SHOT_COUNT,
         XC_MON_COUNT,
-        XC_MON_RAW,
-        XC_MON_DEHOP,
-        XC_MON_RAW_TOTAL,
-        XC_MON_DEHOP_TOTAL,
-        XC_MON_EXCESS,
+        MonPeak,
+        MonMean,
+        MonTotalA,
+        MonTotalB,
+        MonShots,
         XC_FWD_BASE + 12'(4 * 3),
         XC_EARLY_BASE + 12'(4 * 12),
         XC_TABLE_BASE + 12'(4 * 77),
@@ -170,8 +177,8 @@ module kl_gl_xcorr_xstart_tb;
     for (int entry = 0; entry < CODE_ENTRIES; entry++) begin
       apb_access(1'b1, 12'(XC_TABLE_BASE + 4 * entry), 32'($urandom_range((1 << DELAY_W) - 1)));
     end
-    apb_access(1'b1, XC_MON_CFG, {16'd4, 8'h20, 8'(WindowShots)});
-    apb_access(1'b1, XC_IRQ_ENABLE, 32'hf);
+    apb_access(1'b1, XC_MON_CFG, {4'h0, 12'd4, 8'h20, 8'(WindowShots)});
+    apb_access(1'b1, XC_IRQ_ENABLE, 32'h1f);
     ctrl[CTRL_CODE_EN] = 1'b1;
     ctrl[CTRL_MON_EN] = 1'b1;
     ctrl[CTRL_SPAN_LO+:4] = 4'(SpanLog2);
@@ -182,7 +189,7 @@ module kl_gl_xcorr_xstart_tb;
       repeat ($urandom_range(30)) @(negedge clk);
       if (choice < 80) apb_access(1'b0, readable[$urandom_range(readable.size() - 1)], '0);
       else if (choice < 88) apb_access(1'b1, XC_STATUS, 32'h1);
-      else apb_access(1'b1, XC_IRQ_STATUS, 32'hf);
+      else apb_access(1'b1, XC_IRQ_STATUS, 32'h1f);
     end
   endtask
 
