@@ -7,8 +7,12 @@ JOBS    ?= $(shell nproc)
 
 # Layout units (make pnr, make equiv): each a flat-port wrapper kl_<unit>_flat in syn/. A unit over
 # 40,000 cells is laid out in parts or at a reduced size, set by parameter overrides.
-PNR_UNITS := regs record frame_seq ingest weather hist pass1 pass2 xcorr
+PNR_UNITS := regs record frame_seq ingest weather hist pass1 pass2 xcorr mon_hist mon_search
 PNR_FILES_xcorr := syn/xcorr.f
+PNR_FILES_mon_hist := syn/xcorr.f
+PNR_FILES_mon_search := syn/xcorr.f
+PNR_PARAMS_xcorr := MON_BINS=4
+PNR_SIZE_xcorr := 4 monitor bins
 PNR_SIZE_pass1 := engine pass 1
 PNR_SIZE_pass2 := engine pass 2
 

@@ -3,7 +3,8 @@ module kl_xcorr_flat
   import kl_xc_pkg::*;
 #(
     parameter int LANES        = XC_LANES,
-    parameter int CODE_ENTRIES = kl_xc_pkg::CODE_ENTRIES
+    parameter int CODE_ENTRIES = kl_xc_pkg::CODE_ENTRIES,
+    parameter int MON_BINS     = kl_xc_pkg::MON_BINS
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -33,7 +34,8 @@ module kl_xcorr_flat
 
   kl_xcorr #(
       .LANES       (LANES),
-      .CODE_ENTRIES(CODE_ENTRIES)
+      .CODE_ENTRIES(CODE_ENTRIES),
+      .MON_BINS    (MON_BINS)
   ) u_xcorr (
       .clk          (clk),
       .rst_n        (rst_n),
