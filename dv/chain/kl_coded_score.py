@@ -125,6 +125,8 @@ def score_weather(run_dirs, say, misses, judged=True):
         say(f"  NOTE {note}")
     failed = False
     missed = False
+    unformed = set()
+    found = {label: sum(1 for o in outcomes if o.label == label) for label in ("fog", "rain", "hard")}
     if judged:
         failed = pixels < MIN_WEATHER_PIXELS
         say(f"  weather pixels: {pixels} (at least {MIN_WEATHER_PIXELS}) "
@@ -136,10 +138,11 @@ def score_weather(run_dirs, say, misses, judged=True):
         group = [o for o in outcomes if o.label == label]
         hits = sum(1 for o in group if o.result == state)
         if not group:
-            # As in the core's score, a kind that the plant put in the scenes must give echoes
-            verdict = "FAIL (the scenes test nothing)" if judged and label in kinds else ""
-            failed |= judged and label in kinds
-            say(f"  {name} {state}: no such echo among the candidates {verdict}".rstrip())
+            # A kind that the plant put in the scenes must give echoes. Whether the scenes test
+            # nothing or the setting hides that kind is decided against the PROM_K 3.0 runs.
+            if judged and label in kinds:
+                unformed.add(label)
+            say(f"  {name} {state}: no such echo among the candidates".rstrip())
             continue
         value = hits / len(group)
         verdict = ("ok" if value >= target else "MISSED") if judged else ""
@@ -156,7 +159,7 @@ def score_weather(run_dirs, say, misses, judged=True):
         f"{len(noise)} noise echoes matching no truth object")
     say(f"  hard targets of the plant with an echo reported within two bins: {plant_kept} of "
         f"{plant_total} = {share(plant_kept, plant_total):.2%} (printed, not judged)")
-    return failed, missed
+    return failed, missed, unformed, found
 
 
 def score_ranging(run_dirs, say, misses):
@@ -249,10 +252,23 @@ def main(argv=None):
     say("Core in coded operation behind the correlator, at the chained bench's system settings.")
     try:
         say("Weather scenes of the core's weather test:")
-        weather_failed, weather_missed = score_weather(args.weather, say, misses)
+        weather_failed, weather_missed, unformed, _ = score_weather(args.weather, say, misses)
+        found_k3 = {}
         if args.weather_k3:
             say("The same weather scenes at PROM_K 3.0 (printed, not judged):")
-            score_weather(args.weather_k3, say, misses, judged=False)
+            _, _, _, found_k3 = score_weather(args.weather_k3, say, misses, judged=False)
+        # A judged figure with no echo of its kind is a miss when the same scenes give such echoes
+        # at PROM_K 3.0, since the setting then hides them from the classifier, and otherwise the
+        # scenes test nothing.
+        for label in sorted(unformed):
+            if found_k3.get(label, 0) > 0:
+                weather_missed = True
+                say(f"  {label}-only figure MISSED: not formed, no {label} echo reaches the "
+                    f"classifier, while the same scenes give {found_k3[label]} at PROM_K 3.0")
+                misses.append(f"weather {label}: figure not formed at the judged setting")
+            else:
+                weather_failed = True
+                say(f"  {label}-only figure FAIL (the scenes test nothing)")
         say("Ranging scenes of the core's ranging test (peak SNR 10 or more):")
         ranging_failed, ranging_missed = score_ranging(args.ranging, say, misses)
         sweep_failed = False
