@@ -347,10 +347,13 @@ and 2.
      - ``shot_ids``
    * - A forwarded counter saturating, a clear at the edge that would saturate ``SHOT_COUNT``
      - ``saturate``
-   * - Monitor windows with an uncoded pulsed source (flagged) and without one (not flagged)
+   * - Windows of 16 shots from a table with eight delays in each half of the span for every window,
+       with an uncoded pulsed source in one or two bins (every window flagged) and without one (none
+       flagged), no window undecided
      - ``mon_flag``, ``mon_noflag``
    * - Window length changed in a window, ``WINDOW`` 0, ``MON_EN`` cleared in a window, latches read
-       around the window's end, samples at the raw and de-hopped limits
+       one edge before, at and after the latch edge, events in the last bin below NBINS and the first
+       one from it, parity errors among them
      - ``mon_window``
    * - Unmapped, read-only, partial-strobe and unaligned accesses, W1C and ``STAT_CLEAR`` meeting
        an interrupt event and a count
@@ -370,18 +373,21 @@ and 2.
    * - W1C of each interrupt bit one edge before its own event, at it and after it, ``IRQ_ENABLE``
        changed with bits pending, ``MIN``, ``WINDOW``, ``SPAN`` and ``MON_EN`` written from a strobe's
        edge to three edges on, ``STAT_CLEAR`` around a window's latch, the first edge of
-       ``WINDOW_OPEN`` and ``FLAG``, both flag comparisons at equality, a window of 255 shots with
-       ``RATIO`` 255
+       ``WINDOW_OPEN`` and ``FLAG``, ``MIN`` at equality, ``UNDECIDED`` of one-shot windows, a window
+       of 255 shots with ``K`` 255
      - ``irq_corners``
-   * - The round-robin pointer, followed through each window's first sample with every lane in its
-       own bin, lanes that cannot give a sample (parity error, early, past the raw limit), de-hopped
-       times past 2,048 ns, all 16 lanes valid, the monitor off between windows
-     - ``mon_pointer``
-   * - ``SHOT_COUNT``, both halves of ``MON_COUNT``, a ``FWD_COUNT`` and an ``EARLY_COUNT`` each
-       reaching 65,535 at its own edge, which a W1C of ``SATURATION`` meets, then held full
+   * - Every event followed into its shot's set and bin, with each window's latches checked: random
+       delays at spans of 8 to 10, windows of 2 to 6 shots, all 16 lanes valid in some cycles,
+       parity errors, stamps below the delay and from bin NBINS on, a source in one bin of both
+       sets, events with the monitor off between runs of windows
+     - ``mon_sets``
+   * - ``SHOT_COUNT``, both halves of ``MON_COUNT`` (windows of two shots, one in each set, on
+       every edge), a ``FWD_COUNT`` and an ``EARLY_COUNT`` each reaching 65,535 at its own edge,
+       which a W1C of ``SATURATION`` meets, then held full
      - ``saturate_all``
-   * - A window of one shot with 66,000 samples, nearly all in one bin, so that both peaks
-       saturate at 65,535 while the totals go on, at a span from 7 to 15
+   * - A window of two shots, one in each set, with 66,000 events in one and over 4,095 in the
+       other, nearly all in one bin, so that the bin saturates at 4,095 while the totals pass 16
+       bits, at a span from 7 to 15, with ``K`` and ``MIN`` at random
      - ``mon_bin_max``
    * - Resets of one to six edges in mid-traffic with strobes and events on the three edges before,
        in the reset and on the first edges after it, an access whose setup phase is at the first
@@ -393,10 +399,33 @@ and 2.
        unmapped offsets, writes to read-only registers and with a partial strobe, and an accepted
        ``CTRL`` write, each response checked and ``CTRL`` and ``MON_CFG`` read back
      - ``reset_access``
-   * - One-shot windows in turn, one with its samples in a known raw and de-hopped bin, the next
-       with no sample in either histogram (no events, or only parity errors, early events and times
-       past the raw limit) or with raw samples only, each window's peaks, bins and totals checked
+   * - Windows of two shots in turn with events in one bin of both sets, of set A only, of set B
+       only, none, only from bin NBINS on, and in different bins of the two sets, each window's
+       latches checked
      - ``mon_empty``
+   * - All 16 lanes into one bin in one cycle, 16 lanes split over two to four bins, and 16 astride
+       the bin limit, with parity errors, in windows of two shots
+     - ``mon_all_lanes``
+   * - A bin of each set driven to 4,079, 4,094, 4,095 and past it, by 16 lanes at once and by a
+       partial cycle first or last, with ``K`` and ``MIN`` up to their largest values
+     - ``mon_bin_sat``
+   * - Events at the edge of the strobe that ends a window (counted in the new one) and at the edge
+       before it (in the old one), windows of one to three shots, and windows of one shot ending on
+       consecutive edges, each read in the one edge in which its latches show
+     - ``mon_end_event``
+   * - Each flag term failing alone: EXCESS equal to and below ``MIN`` with the square-root term
+       passing, the square-root term at equality and below with EXCESS above ``MIN``, and each
+       passing by one count, at MEAN 0, 4, 9 and 25 and ``K`` up to 255
+     - ``mon_terms``
+   * - Undecided windows from tables with the delays of a window in one half of the span, 3 and 13
+       of 16 in one half, and coding off, beside decided ones with 4 and 12 of 16 and windows of 2 to
+       5 shots at the quarter limit, each with an uncoded source that every decided window flags
+     - ``mon_skewed``
+   * - ``WINDOW`` written in a window (applies to the next), ``MIN`` written from three edges before
+       the ending strobe to three after it, ``SPAN`` raised and lowered between the two shots of a
+       window with events in bins 144 to 191, ``MON_EN`` cleared around a window's end, and random
+       settings written at and around strobes in traffic
+     - ``mon_cfg_mid``
 
 The chained testbench (``dv/chain``) runs the correlator in front of ``kl_top`` on one plant, at the
 system settings of the specification for a 256 ns span. Our laser fires each shot at the strobe plus
@@ -422,8 +451,10 @@ snapshots against ``kl_top``'s model on the scene that the correlator's model sa
    * - Ghost rejection with coding on and off, 1,024 pixels per interferer kind, and the printed sweep
        of 2, 4 and 8 photons, dark and in sunlight (XR2)
      - ``make xcorr-ghost-score``
-   * - Monitor flag rate with and without an uncoded interferer, 216 windows of 64 shots per class
-       (XR3, XR6)
+   * - Monitor flag rate with an uncoded interferer over hard targets, a wall in all 16 lanes and the
+       cover-glass return, and without one over hard targets, fog, rain, full sun, a wall and the
+       cover glass, 216 windows of 64 shots on each side, at settings chosen on other seeds by
+       ``make xcorr-monitor-tune`` (XR7, XR8)
      - ``make xcorr-monitor-score``, ``chain-monitor-check`` (its first 16 windows checked event by
        event against the model)
 
@@ -479,15 +510,18 @@ the point on seeds 1 and 2.
      - tests
    * - ``c_xc_early_drop_0`` to ``c_xc_early_drop_15``
      - An event before our pulse is dropped as early, one point per lane
-     - every test but ``saturate``, ``saturate_all``, ``mon_bin_max`` and ``mon_empty`` on every lane,
-       and ``mon_empty`` on lanes 0, 1, 2, 3, 6, 10 and 13 and ``saturate_all`` on lanes 3 and 15
+     - every test but ``saturate``, on every lane but in ``mon_empty`` (lanes 5, 8 and 12),
+       ``saturate_all`` (lanes 3 and 15) and ``mon_skewed`` (lanes 0 to 3)
    * - ``c_xc_parity_passed``
      - An event with a parity error leaves untouched
-     - every test but ``saturate``, ``irq_corners``, ``saturate_all`` and ``mon_bin_max``
+     - every test but ``saturate``, ``irq_corners``, ``saturate_all``, ``mon_bin_max``,
+       ``mon_empty``, ``mon_bin_sat``, ``mon_end_event``, ``mon_terms`` and ``mon_skewed``
    * - ``c_xc_delay_span_max``
      - A strobe with coding on takes the largest delay of the span, 2^span - 1 with a span of 1 or
        more
-     - every test but ``saturate``, ``mon_pointer``, ``mon_bin_max`` and ``mon_empty``
+     - every test but ``saturate``, ``mon_flag``, ``mon_noflag``, ``mon_bin_max``, ``mon_empty``,
+       ``mon_all_lanes``, ``mon_bin_sat``, ``mon_end_event``, ``mon_terms``, ``mon_skewed`` and
+       ``mon_cfg_mid``
    * - ``c_xc_index_wrap``
      - A strobe steps the sequence index from 255 to 0
      - ``random``, ``strobe_rate``, ``mon_window``, ``seq_corners``, ``irq_corners``,
@@ -497,7 +531,7 @@ the point on seeds 1 and 2.
      - ``seq_corners``, ``reset_edges``, ``reset_access``
    * - ``c_xc_code_off_strobe``
      - ``CTRL`` switches coding off at a strobe's edge
-     - ``random``, ``strobe_rate``, ``code_switch``, ``seq_corners``
+     - ``random``, ``code_switch``, ``laser_stop``, ``seq_corners``
    * - ``c_xc_table_shown_strobe``
      - A table write to the entry on the code port at a strobe's edge, coding on
      - ``code_switch``, ``reset_mid``, ``seq_corners``
@@ -506,34 +540,44 @@ the point on seeds 1 and 2.
      - ``code_switch``, ``seq_corners``
    * - ``c_xc_ctrl_laser_stopped``
      - A ``CTRL`` write with coding on while the laser is stopped
-     - ``random``, ``code_switch``, ``laser_stop``, ``span_edges``, ``reset_edges``
+     - ``random``, ``code_switch``, ``laser_stop``, ``span_edges``, ``reset_edges``, ``mon_sets``,
+       ``mon_bin_max``, ``mon_empty``, ``mon_all_lanes``, ``mon_bin_sat``, ``mon_end_event``,
+       ``mon_terms``, ``mon_skewed``, ``mon_cfg_mid``
    * - ``c_xc_mon_all_lanes_one_bin``
      - The monitor counts all 16 lanes into one bin at one edge
-     - not yet measured
+     - ``mon_all_lanes``, ``mon_bin_max``, ``mon_bin_sat``
    * - ``c_xc_mon_bin_saturate``
      - A monitor bin counter is driven past 4,095 and held there
-     - not yet measured
+     - ``mon_bin_max``, ``mon_bin_sat``
    * - ``c_xc_mon_end_with_event``
      - A window ends at an edge that also brings counted events, which go to the new window
-     - not yet measured
+     - every test but ``saturate``, ``shot_ids``, ``code_switch`` and ``mon_skewed``
    * - ``c_xc_mon_min_fails``
      - A decided window fails only the ``MIN`` test (EXCESS <= ``MIN``, square-root term passing)
-     - not yet measured
+     - ``random``, ``strobe_rate``, ``laser_stop``, ``mon_noflag``, ``mon_window``, ``regs``,
+       ``reset_mid``, ``seq_corners``, ``irq_corners``, ``mon_sets``, ``mon_bin_sat``, ``mon_terms``,
+       ``mon_cfg_mid``
    * - ``c_xc_mon_root_fails``
      - A decided window fails only the square-root term (EXCESS > ``MIN``)
-     - not yet measured
+     - ``random``, ``irq_corners``, ``mon_terms``
    * - ``c_xc_mon_undecided``
      - A window ends undecided
-     - not yet measured
+     - every test but ``saturate``, ``shot_ids``, ``code_switch``, ``mon_flag``,
+       ``mon_noflag``, ``saturate_all``, ``mon_bin_max``, ``mon_empty``, ``mon_all_lanes``,
+       ``mon_bin_sat`` and ``mon_terms``
    * - ``c_xc_mon_flag``
      - A window ends flagged
-     - not yet measured
+     - every test but ``saturate``, ``shot_ids``, ``laser_stop``, ``span_edges`` and
+       ``mon_noflag``
    * - ``c_xc_mon_noflag``
      - A decided window ends without a flag
-     - not yet measured
+     - every test but ``saturate``, ``shot_ids``, ``code_switch``, ``span_edges``,
+       ``mon_flag``, ``reset_edges``, ``reset_access``, ``mon_bin_max``, ``mon_all_lanes``,
+       ``mon_end_event`` and ``mon_skewed``
    * - ``c_xc_mon_cfg_mid_window``
      - ``MON_CFG`` is written while a window is open
-     - not yet measured
+     - ``random``, ``strobe_rate``, ``laser_stop``, ``mon_window``, ``regs``, ``reset_mid``,
+       ``irq_corners``, ``reset_access``, ``mon_bin_sat``, ``mon_terms``, ``mon_cfg_mid``
    * - ``c_xc_count_saturate``
      - A statistics counter reaches 65,535
      - ``saturate``, ``saturate_all``
