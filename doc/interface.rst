@@ -918,7 +918,11 @@ Coding only works when the system is set up for it:
   them by N / D, so with the default of 3.0 a cluster of a few spikes is kept as an echo. Only the
   prominence test scales with that gain, and a hard target of peak SNR 10 or more stands far above
   8.0 times the gain-scaled noise.
-* The interference monitor needs a span of at least 256 ns.
+* The interference monitor needs a span of at least 256 ns, and it judges a window best when the
+  window's shots are split evenly between its two sets. A table whose delays lie alternately in the
+  lower and the upper half of the span (bit SPAN - 1 of entry *i* equal to *i* modulo 2) gives every
+  window of an even number of shots the same count in each set, whatever strobe it starts at. Within
+  each half the delays stay the sensor's own random code.
 
 Code sequence
 ~~~~~~~~~~~~~
