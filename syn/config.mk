@@ -26,6 +26,12 @@ export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)hist_macros.tcl
 export POST_PDN_TCL = $(LAYOUT_DIR)hist_pin_edges.tcl
 endif
 
+# The correlator monitor's search has about 4,900 ports, a few more than every second M4 and M5
+# track around its core holds, so its pins may take every track
+ifeq ($(DESIGN_NAME),kl_mon_search_flat)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION       = 25
 export CORE_ASPECT_RATIO      = 1
