@@ -334,6 +334,17 @@ module kl_chain_tb #(
     foreach (code_table[entry]) code_table[entry] = rng.below(CODE_DELAY_MAX + 1);
   endfunction
 
+  // Random delays whose top bit within the span is the entry's parity, so that every even run of
+  // shots splits evenly between the monitor's two sets. One draw per entry as in the random table,
+  // so the scenes drawn after it stay the same.
+  function automatic void alternate_code_table();
+    int half = SpanNs / 2;
+    foreach (code_table[entry]) begin
+      int delay = rng.below(CODE_DELAY_MAX + 1);
+      code_table[entry] = (entry % 2 == 0) ? (delay & ~half) : (delay | half);
+    end
+  endfunction
+
   // Each frame's 64 delays a shuffle of the span in steps of span / 64, so no two shots of a
   // frame come closer than four nanoseconds
   function automatic void spread_code_table();

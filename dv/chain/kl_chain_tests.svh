@@ -255,8 +255,11 @@ endfunction
 // Monitor latches read after each window, which ends at the first strobe of the next one.
 // +interferer_spread sets the width in ns of the raw times at which the pixels see the pulsed
 // sensor (16 by default). +mon_window, +mon_k and +mon_min give MON_CFG (its reset value by
-// default), and a window of +mon_window shots holds one scene.
+// default), and a window of +mon_window shots holds one scene. +table=alternate gives our table
+// the alternating halves of the interface specification, and each window of an even length must
+// then hold as many shots in one set as in the other.
 task automatic test_monitor();
+  string table_name = "random";
   int windows = 48;
   int mon_k = 64;
   int mon_min = 96;
@@ -270,9 +273,12 @@ task automatic test_monitor();
   void'($value$plusargs("mon_window=%d", window_shots));
   void'($value$plusargs("mon_k=%d", mon_k));
   void'($value$plusargs("mon_min=%d", mon_min));
+  void'($value$plusargs("table=%s", table_name));
   if (window_shots < 16 || window_shots > 255) $fatal(1, "monitor window of %0d shots", window_shots);
   stim.frame_shots = window_shots;
-  random_code_table();
+  if (table_name == "alternate") alternate_code_table();
+  else if (table_name == "random") random_code_table();
+  else $fatal(1, "unknown code table %s", table_name);
   xc_write(kl_xc_pkg::XC_MON_CFG, {4'h0, 12'(mon_min), 8'(mon_k), 8'(window_shots)});
   chain_start(1, 1);
   first_edge = next_shot_edge;
@@ -301,6 +307,10 @@ task automatic test_monitor();
     if (data[7:0] + data[23:16] != 8'(window_shots)) begin
       report_error($sformatf("window %0d: MON_SHOTS %08h for %0d shots", window, data,
                              window_shots));
+    end
+    if (table_name == "alternate" && window_shots % 2 == 0 && data[7:0] != data[23:16]) begin
+      report_error($sformatf("window %0d: MON_SHOTS %08h, sets not even on the alternating table",
+                             window, data));
     end
     flagged_before = count[31:16];
   end
