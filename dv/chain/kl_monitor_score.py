@@ -43,6 +43,7 @@ def read_run(run_dir):
     path = os.path.join(run_dir, "scene.txt")
     classes = {}
     mon_cfg = None
+    table = {}
     reads = []
     with open(path) as handle:
         for line in handle:
@@ -55,12 +56,14 @@ def read_run(run_dir):
                 if mon_cfg is not None:
                     raise ScoreError(f"{path}: MON_CFG written more than once")
                 mon_cfg = int(parts[3], 16) & xm.MON_CFG_MASK
+            elif parts[0] == "xapb" and 0 <= int(parts[2], 16) - xm.REG_TABLE_BASE < 4 * xm.ENTRIES:
+                table[(int(parts[2], 16) - xm.REG_TABLE_BASE) >> 2] = int(parts[3], 16)
             elif parts[0] == "xread":
                 reads.append((int(parts[2], 16), int(parts[3], 16)))
     if mon_cfg is None:
         raise ScoreError(f"{path}: no MON_CFG write")
     settings = {"window": max(mon_cfg & 0xFF, 1), "k": mon_cfg >> 8 & 0xFF,
-                "min": mon_cfg >> 16 & 0xFFF}
+                "min": mon_cfg >> 16 & 0xFFF, "table": table_rule(table)}
 
     windows = []
     current = None
@@ -102,6 +105,15 @@ def read_run(run_dir):
     if not windows:
         raise ScoreError(f"{path}: no monitor windows read")
     return settings, windows
+
+
+def table_rule(table):
+    """Which rule the code table written in a run follows."""
+    if len(table) != xm.ENTRIES:
+        return "incomplete"
+    if all(table[entry] >> (SPAN_LOG2 - 1) & 1 == entry % 2 for entry in table):
+        return "alternating halves"
+    return "random"
 
 
 def flag_with(window, length, k, minimum):
@@ -158,7 +170,8 @@ def score(args, out):
     clean = [w for w in windows if not w["interfered"]]
     out.append(f"Interference monitor, correlator alone on the plant, 256 ns span, WINDOW "
                f"{settings['window']}, K {settings['k'] / 16:g}, MIN {settings['min']}, "
-               f"{len(args.run)} runs. Undecided windows count as not flagged.")
+               f"code table of {settings['table']}, {len(args.run)} runs. Undecided windows "
+               f"count as not flagged.")
     failed = False
     missed = False
     for label, group, target, above in (
@@ -251,13 +264,14 @@ def tune(args, out):
         by_length[settings["window"]].append(run_dir)
     results = []
     for length in sorted(by_length):
-        _, windows = load(by_length[length])
+        settings, windows = load(by_length[length])
         result = tune_one(windows, length)
         results.append(result)
         out.append(f"WINDOW {length}: K {result['k'] / 16:g} (field {result['k']}), MIN "
                    f"{result['min']}, flagged {result['hit']:.2%} with the sensor and "
                    f"{result['false']:.2%} without, margin {result['margin']:+.3f} (log), "
-                   f"{result['windows']} windows from {len(by_length[length])} runs")
+                   f"{result['windows']} windows from {len(by_length[length])} runs, code "
+                   f"table of {settings['table']}")
     chosen = max(results, key=lambda item: item["margin"])
     out.append(f"Chosen: WINDOW {chosen['window']}, K field {chosen['k']}, MIN {chosen['min']}")
     return 0
