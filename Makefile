@@ -200,7 +200,10 @@ MONITOR_TUNE_SEEDS := 101 102 103 104 105 106
 MONITOR_TUNE_LENGTHS := 32 64 128
 MONITOR_WINDOWS := 48
 MONITOR_CFG := +mon_window=64 +mon_k=0 +mon_min=225
-MONITOR_CHECK_OPTS := -G TOP_EN=0 +windows=16 $(MONITOR_CFG)
+# Our code table for every monitor run, tuning, score and check alike: delays alternating between
+# the lower and upper half of the span, random within each half
+MONITOR_TABLE := +table=alternate
+MONITOR_CHECK_OPTS := -G TOP_EN=0 +windows=16 $(MONITOR_TABLE) $(MONITOR_CFG)
 GHOST_RUNS   := $(foreach s,$(GHOST_SEEDS),ghost-on.$(s) ghost-off.$(s)) \
                 $(foreach s,$(SWEEP_SEEDS),ghost-sweep.$(s))
 SPREAD_SEEDS := 1
@@ -265,7 +268,7 @@ define monitor_run
 	@mkdir -p $(BUILD)/chain/$(1)
 	@dir=$(BUILD)/chain/$(1); rm -f $$dir/status; start=$$(date +%s); \
 	if $(call sim_run,$(CHAIN_F),kl_chain_tb,$(2),-G TOP_EN=0 +windows=$(MONITOR_WINDOWS) \
-	     +log_events=0 $(3) +test=monitor +seed=$(2) +scene=$$dir/scene.txt \
+	     +log_events=0 $(MONITOR_TABLE) $(3) +test=monitor +seed=$(2) +scene=$$dir/scene.txt \
 	     +records=$$dir/records.txt +snap=$$dir/snap.txt,$$dir/sim.log,$(XC_DUT)) \
 	   && grep -q "kl_chain_tb: PASS" $$dir/sim.log; then \
 	  echo PASS > $$dir/status; echo $$(($$(date +%s) - start)) > $$dir/seconds; \
