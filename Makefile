@@ -199,7 +199,7 @@ MONITOR_WIDE_SEEDS := 1 2
 MONITOR_TUNE_SEEDS := 101 102 103 104 105 106
 MONITOR_TUNE_LENGTHS := 32 64 128
 MONITOR_WINDOWS := 48
-MONITOR_CFG := +mon_window=64 +mon_k=0 +mon_min=225
+MONITOR_CFG := +mon_window=128 +mon_k=0 +mon_min=502
 # Our code table for every monitor run, tuning, score and check alike: delays alternating between
 # the lower and upper half of the span, random within each half
 MONITOR_TABLE := +table=alternate
