@@ -469,12 +469,16 @@ reset with events in the lanes, the index wrapping, and a strobe at the edge of 
 at the index. The harness, its helper invariants and the planted faults that each proof catches are
 described in the section "Correlator" of the formal proofs' README.
 
-``make mutants`` holds seven rows for the correlator (M34 to M36, M39 and M41 to M43), drawn from
-its sequencer, lanes and register file by the same script, seed and operators as the rows of
-``kl_top``. Each row runs ``make xcorr-quick``, which is the ``random``, ``code_switch``,
-``laser_stop``, ``mon_flag``, ``mon_window`` and ``regs`` tests on seed 1. The three rows drawn from
-the first monitor (M37, M38 and M40) left the table when the monitor was rebuilt on two shot sets,
-because their lines are gone.
+``make mutants`` holds ten rows for the correlator (M34 to M36, M39 and M41 to M46), five in control
+logic and five in data, drawn from its sequencer, lanes, monitor and register file by the same
+script, seed and operators as the rows of ``kl_top``. The three rows drawn from the first monitor
+(M37, M38 and M40) left the table when the monitor was rebuilt on two shot sets, because their
+lines are gone, and M44 to M46 were drawn in their place. Each row runs ``make xcorr-quick``, which
+is the ``random``, ``code_switch``, ``laser_stop``, ``mon_flag``, ``mon_window`` and ``regs`` tests
+on seed 1, except M46, which lets the square-root term of the flag pass at equality and runs
+``make xcorr-mon_terms.1``. M45 only lets a table entry past the last one count as mapped, inside a
+range that ends at the last entry, so it is proved equivalent on the register file instead of
+being killed.
 
 We also probed the correlator's testbench beyond those rows with 68 one-line faults, applied to
 copies of the RTL and spread over the sequencer (14), the lanes (13), the monitor (23) and the
