@@ -7,8 +7,12 @@ JOBS    ?= $(shell nproc)
 
 # Layout units (make pnr, make equiv): each a flat-port wrapper kl_<unit>_flat in syn/. A unit over
 # 40,000 cells is laid out in parts or at a reduced size, set by parameter overrides.
-PNR_UNITS := regs record frame_seq ingest weather hist pass1 pass2 xcorr
+PNR_UNITS := regs record frame_seq ingest weather hist pass1 pass2 xcorr mon_hist mon_search
 PNR_FILES_xcorr := syn/xcorr.f
+PNR_FILES_mon_hist := syn/xcorr.f
+PNR_FILES_mon_search := syn/xcorr.f
+PNR_PARAMS_xcorr := MON_BINS=4
+PNR_SIZE_xcorr := 4 monitor bins
 PNR_SIZE_pass1 := engine pass 1
 PNR_SIZE_pass2 := engine pass 2
 
@@ -147,11 +151,12 @@ top-%:
 # kl_xcorr's own testbench: every output event, strobe, code value and register read is compared
 # with the model. A run named in XC_KNOWN_FAIL is reported but does not fail the target.
 XC_TESTS := random strobe_rate code_switch laser_stop shot_ids saturate mon_flag mon_noflag \
-            mon_window regs reset_mid span_edges seq_corners irq_corners mon_pointer \
-            saturate_all reset_edges mon_bin_max reset_access mon_empty
+            mon_window regs reset_mid span_edges seq_corners irq_corners mon_sets \
+            saturate_all reset_edges mon_bin_max reset_access mon_empty mon_all_lanes \
+            mon_bin_sat mon_end_event mon_terms mon_skewed mon_cfg_mid
 XC_KNOWN_FAIL :=
 XC_F := dv/xtb/xtb.f
-XC_DUT := kl_xcorr kl_xc_seq kl_xc_lane kl_xc_monitor kl_xc_regs
+XC_DUT := kl_xcorr kl_xc_seq kl_xc_lane kl_xc_monitor kl_xc_mon_hist kl_xc_mon_search kl_xc_regs
 XC_RUNS := $(foreach t,$(XC_TESTS),$(foreach s,$(SEEDS),$(t).$(s)))
 
 .PHONY: xcorr xcorr-summary
@@ -203,18 +208,35 @@ GHOST_SEEDS  := 1 2 3 4 5 6 7 8
 GHOST_FRAMES := 16
 SWEEP_SEEDS  := 1 2
 SWEEP_FRAMES := 28
+# Monitor settings chosen on the tuning seeds by make xcorr-monitor-tune and scored on others. The
+# wide runs, printed only, see the pulsed sensor over 32 ns across the pixels instead of 16.
 MONITOR_SEEDS := 1 2 3 4 5 6 7 8 9
+MONITOR_WIDE_SEEDS := 1 2
+MONITOR_TUNE_SEEDS := 101 102 103 104 105 106
+MONITOR_TUNE_LENGTHS := 32 64 128
 MONITOR_WINDOWS := 48
+MONITOR_CFG := +mon_window=128 +mon_k=0 +mon_min=502
+# Our code table for every monitor run, tuning, score and check alike: delays alternating between
+# the lower and upper half of the span, random within each half
+MONITOR_TABLE := +table=alternate
+MONITOR_CHECK_OPTS := -G TOP_EN=0 +windows=16 $(MONITOR_TABLE) $(MONITOR_CFG)
 GHOST_RUNS   := $(foreach s,$(GHOST_SEEDS),ghost-on.$(s) ghost-off.$(s)) \
                 $(foreach s,$(SWEEP_SEEDS),ghost-sweep.$(s))
 SPREAD_SEEDS := 1
 CONTROL_SEEDS := 1
 GHOST_RUNS   += $(foreach s,$(SPREAD_SEEDS),ghost-spread.$(s)) \
                 $(foreach s,$(CONTROL_SEEDS),ghost-none.$(s))
-MONITOR_RUNS := $(foreach s,$(MONITOR_SEEDS),monitor.$(s))
-ALL_CHAIN_RUNS := $(CHAIN_RUNS) $(GHOST_RUNS) $(MONITOR_RUNS)
+MONITOR_RUNS := $(foreach s,$(MONITOR_SEEDS),monitor.$(s)) \
+                $(foreach s,$(MONITOR_WIDE_SEEDS),monitor-wide.$(s))
+# Coded operation of the core: its weather and ranging scenes behind the correlator, the weather
+# scenes again at PROM_K 3.0, and a sweep of hard-target peak SNR at PROM_K 3.0 and 8.0
+CODED_SWEEP_FRAMES := 128
+CODED_RUNS   := coded-sweep-k3.1 coded-sweep-k8.1 \
+                $(foreach s,$(WEATHER_SEEDS),coded-weather.$(s) coded-weather-k3.$(s)) \
+                $(foreach s,$(CHAIN_SEEDS),coded-ranging.$(s))
+ALL_CHAIN_RUNS := $(CHAIN_RUNS) $(GHOST_RUNS) $(MONITOR_RUNS) $(CODED_RUNS)
 
-.PHONY: chain xcorr-ghost-score xcorr-monitor-score
+.PHONY: chain xcorr-ghost-score xcorr-monitor-score coded-score
 chain: $(addprefix chain-,$(CHAIN_RUNS))
 
 # $(1) run name, $(2) test, $(3) seed, $(4) simulator options, $(5) design modules,
@@ -255,14 +277,14 @@ chain-ghost-none.%:
 # The monitor runs the correlator alone on the plant. One short run is checked against the model,
 # and the score runs keep their events out of the scene, since the score reads only the latches.
 chain-monitor-check.%:
-	$(call chain_run,monitor-check.$*,monitor,$*,-G TOP_EN=0 +windows=16,$(XC_DUT),--xcorr-only)
+	$(call chain_run,monitor-check.$*,monitor,$*,$(MONITOR_CHECK_OPTS),$(XC_DUT),--xcorr-only)
 
 # $(1) run name, $(2) seed, $(3) simulator options
 define monitor_run
 	@mkdir -p $(BUILD)/chain/$(1)
 	@dir=$(BUILD)/chain/$(1); rm -f $$dir/status; start=$$(date +%s); \
 	if $(call sim_run,$(CHAIN_F),kl_chain_tb,$(2),-G TOP_EN=0 +windows=$(MONITOR_WINDOWS) \
-	     +log_events=0 $(3) +test=monitor +seed=$(2) +scene=$$dir/scene.txt \
+	     +log_events=0 $(MONITOR_TABLE) $(3) +test=monitor +seed=$(2) +scene=$$dir/scene.txt \
 	     +records=$$dir/records.txt +snap=$$dir/snap.txt,$$dir/sim.log,$(XC_DUT)) \
 	   && grep -q "kl_chain_tb: PASS" $$dir/sim.log; then \
 	  echo PASS > $$dir/status; echo $$(($$(date +%s) - start)) > $$dir/seconds; \
@@ -273,16 +295,37 @@ define monitor_run
 endef
 
 chain-monitor.%:
-	$(call monitor_run,monitor.$*,$*,)
+	$(call monitor_run,monitor.$*,$*,$(MONITOR_CFG))
 
-# The pulsed sensor seen over 32 ns across the pixels instead of 8, outside make test
 chain-monitor-wide.%:
-	$(call monitor_run,monitor-wide.$*,$*,+interferer_spread=32)
+	$(call monitor_run,monitor-wide.$*,$*,+interferer_spread=32 $(MONITOR_CFG))
 
-xcorr-monitor-wide: $(foreach s,$(MONITOR_SEEDS),chain-monitor-wide.$(s))
-	$(PYTHON) dv/chain/kl_monitor_score.py \
-	  $(foreach s,$(MONITOR_SEEDS),--run $(BUILD)/chain/monitor-wide.$(s)) \
-	  --report $(BUILD)/monitor_wide_score.txt
+# Tuning runs, named monitor-tune.LENGTH.SEED, and the K and MIN that each window length would
+# need, outside make test
+chain-monitor-tune.%:
+	$(call monitor_run,monitor-tune.$*,$(subst .,,$(suffix $*)),+mon_window=$(basename $*))
+
+MONITOR_TUNE_RUNS := $(foreach w,$(MONITOR_TUNE_LENGTHS),\
+                       $(foreach s,$(MONITOR_TUNE_SEEDS),monitor-tune.$(w).$(s)))
+.PHONY: xcorr-monitor-tune
+xcorr-monitor-tune: $(addprefix chain-,$(MONITOR_TUNE_RUNS))
+	$(PYTHON) dv/chain/kl_monitor_score.py --tune \
+	  $(addprefix --run $(BUILD)/chain/,$(MONITOR_TUNE_RUNS)) --report $(BUILD)/monitor_tune.txt
+
+chain-coded-weather.%:
+	$(call chain_run,coded-weather.$*,coded_weather,$*,,$(XC_DUT) kl_top,$(CHECK_FLAGS))
+
+chain-coded-weather-k3.%:
+	$(call chain_run,coded-weather-k3.$*,coded_weather,$*,+prom_k=48,$(XC_DUT) kl_top,$(CHECK_FLAGS))
+
+chain-coded-ranging.%:
+	$(call chain_run,coded-ranging.$*,coded_ranging,$*,,$(XC_DUT) kl_top,$(CHECK_FLAGS))
+
+chain-coded-sweep-k3.%:
+	$(call chain_run,coded-sweep-k3.$*,coded_sweep,$*,+prom_k=48 +frames=$(CODED_SWEEP_FRAMES),$(XC_DUT) kl_top,$(CHECK_FLAGS))
+
+chain-coded-sweep-k8.%:
+	$(call chain_run,coded-sweep-k8.$*,coded_sweep,$*,+prom_k=128 +frames=$(CODED_SWEEP_FRAMES),$(XC_DUT) kl_top,$(CHECK_FLAGS))
 
 chain-%:
 	$(call chain_run,$*,$(basename $*),$(subst .,,$(suffix $*)),,$(XC_DUT) kl_top,$(CHECK_FLAGS) $(CHAIN_CHECK_$(basename $*)))
@@ -290,7 +333,7 @@ chain-%:
 # A score exits 3 when it ran in full and a target was missed, and 1 when it could not run or its
 # scenes test nothing. A score named in KNOWN_MISS is reported on a miss but does not fail the
 # target; the README lists each miss with its figure.
-KNOWN_MISS := xcorr-ghost-score xcorr-monitor-score
+KNOWN_MISS := xcorr-monitor-score coded-score
 score_verdict = status=$$?; if [ $$status -eq 3 ] && echo " $(KNOWN_MISS) " | grep -q " $@ "; then \
 	  echo "KNOWN MISS $@ (see the README)"; else exit $$status; fi
 
@@ -307,13 +350,27 @@ xcorr-ghost-score: $(addprefix chain-,$(GHOST_RUNS))
 xcorr-monitor-score: $(addprefix chain-,$(MONITOR_RUNS))
 	@$(PYTHON) dv/chain/kl_monitor_score.py \
 	  $(foreach s,$(MONITOR_SEEDS),--run $(BUILD)/chain/monitor.$(s)) \
+	  $(foreach s,$(MONITOR_WIDE_SEEDS),--wide $(BUILD)/chain/monitor-wide.$(s)) \
 	  --report $(BUILD)/monitor_score.txt; $(score_verdict)
+
+# Coded operation of the core: fog, rain and hard-target figures of the weather scenes, range error
+# of the ranging scenes, and, printed only, the weather scenes at PROM_K 3.0 and the weakest peak
+# SNR kept at PROM_K 3.0 and 8.0
+coded-score: $(addprefix chain-,$(CODED_RUNS))
+	@$(PYTHON) dv/chain/kl_coded_score.py \
+	  $(foreach s,$(WEATHER_SEEDS),--weather $(BUILD)/chain/coded-weather.$(s) \
+	    --weather-k3 $(BUILD)/chain/coded-weather-k3.$(s)) \
+	  $(foreach s,$(CHAIN_SEEDS),--ranging $(BUILD)/chain/coded-ranging.$(s)) \
+	  --sweep $(BUILD)/chain/coded-sweep-k3.1 --sweep $(BUILD)/chain/coded-sweep-k8.1 \
+	  --report $(BUILD)/coded_score.txt; $(score_verdict)
 
 # Proofs of the accumulator at 2 lanes and 16 bins (prove: k-induction, sum: bounded to depth 14),
 # of the frame sequencer with its token queue (seq_prove: k-induction, seq_cover: reachability) and
 # of the correlator (xc_prove: k-induction at 2 lanes and 4 table entries, xc_full: the same at 16
-# lanes and 256 entries, xc_cover: reachability). A task that ends undecided or by its timeout fails.
-FORMAL_TASKS := prove cover sum seq_prove seq_cover xc_prove xc_full xc_cover
+# lanes and 256 entries, xc_cover: reachability, xc_mon: k-induction of the monitor's set totals at
+# 2 lanes and 4 bins, xc_mon_cover: its reachability). A task that ends undecided or by its timeout
+# fails.
+FORMAL_TASKS := prove cover sum seq_prove seq_cover xc_prove xc_full xc_cover xc_mon xc_mon_cover
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 
 formal_sby = $(if $(filter seq_%,$(1)),kl_seq.sby,$(if $(filter xc_%,$(1)),kl_xcorr.sby,kl_hist.sby))
@@ -344,8 +401,8 @@ summary:
 	  case $$(cat $$f 2>/dev/null) in PASS) cpass=$$((cpass+1));; *) cfail=$$((cfail+1));; esac; done; \
 	echo "chained runs: $$cpass passed, $$cfail failed"; test $$fail -eq 0 -a $$cfail -eq 0
 
-test: model-selftest unit top weather-score xcorr chain xcorr-ghost-score xcorr-monitor-score sched \
-      schain
+test: model-selftest unit top weather-score coded-score xcorr chain xcorr-ghost-score \
+      xcorr-monitor-score sched schain
 	@$(MAKE) -s summary
 	@$(MAKE) -s xcorr-summary
 	@$(MAKE) -s sched-summary
