@@ -207,6 +207,29 @@ and ``chain-NAME.SEED`` runs of the chained testbench, both checked against the 
      - The raw mean is taken over the 33 to 48 bins that hold raw times up to 2,048 ns plus the span,
        through a constant reciprocal per span, and only events below that raw time are sampled.
      - ``make xcorr-monitor-score`` (full-sun windows), model self-tests of the monitor
+   * - XR7
+     - An uncoded interferer of one photon per shot and lane arrives on all 16 lanes in the same two
+       or three cycles, and the round-robin sampler of the first monitor keeps about five of the 16,
+       while spread-out sunlight is kept almost whole. 2 of 216 interferer windows were flagged, and
+       no ratio and minimum met both targets.
+     - high
+     - Every event of every lane counts, through a count per bin of the lanes that hit it, added to
+       saturating counters at full rate. XR3's de-hopped histogram and ratio go.
+     - ``xcorr-mon_all_lanes`` (16 lanes in one bin in one cycle), ``xcorr-mon_sets``,
+       ``xcorr-mon_end_event``, the set-total assertion and the ``xc_mon`` proof,
+       ``make xcorr-monitor-score`` (target still missed, known issues)
+   * - XR8
+     - 64 shots at a 256 ns span. A car at 6 detections per lane and shot gives a de-hopped peak of
+       6,144, and an interferer with 1,024 in one raw bin stays below 0.2 x 6,144, so it is never
+       flagged. The cover-glass return does the same in every window.
+     - high
+     - Each window's shots are split into two sets by the top bit of their delay. Our echoes land in
+       different raw bins in the two sets and an uncoded source in the same bin, so the statistic is
+       the per-bin minimum of the two sets, tested against its mean with a minimum and a square-root
+       term. A window with fewer than a quarter of its shots in either set is undecided.
+     - the wall in all 16 lanes and the cover-glass return with and without the interferer in
+       ``make xcorr-monitor-score``, ``xcorr-mon_skewed`` (a table skewed to one half, undecided),
+       ``xcorr-mon_terms``
 
 Eye-safety shot scheduler
 -------------------------
