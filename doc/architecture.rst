@@ -505,9 +505,9 @@ the set of the current shot.
 
 Here is one window worked through: 64 shots at a 256 ns span, ``K`` = 4.0 and ``MIN`` = 96, with 40
 shots in set A and 24 in set B, so the window is decided (4 x 24 is not below 64). Sunlight leaves
-about 2 counts in every bin of both sets. A wall of ours at 600 ns lands at raw 600 to 728 ns in set A
-and at 728 to 856 ns in set B, so its minimum is large only in the one bin at 728 ns that both sets
-share, and there it holds the few shots whose delay lies near the middle of the span. An uncoded
+about 2 counts in every bin of both sets. A wall of ours at 805 ns lands at raw 805 to 932 ns in set A
+and at 933 to 1,060 ns in set B, so the two sets share only the bin of 928 to 943 ns, and there the
+minimum holds only the few shots whose delay lies near the middle of the span. An uncoded
 source at raw 592 ns lands in bin 37 in every shot of both sets and leaves 180 counts there in the
 smaller set. The minima are then 2 in most bins and 180 in bin 37, so PEAK is 180 at bin 37, the mean
 over the 144 bins that can hold events is 3, EXCESS is 177, above ``MIN`` and above 4.0 times the root
