@@ -25,9 +25,9 @@ COV_MIN_PARAMS ?= $(or $(subst -G ,-G,$(MIN_PARAMS)),-GPILEUP_EN=0 -GWEATHER_EN=
 COV_CHECK_FLAGS ?= $(CHECK_FLAGS)
 
 # Runs: the top-level list of the Makefile (min- runs use the minimal build), every unit and the
-# correlator's list
+# correlator's list. The scheduler is not scored yet, so its unit testbenches stay out.
 COV_TOP_RUNS  ?= $(or $(TOP_RUNS),$(foreach t,$(TOP_TESTS),$(foreach s,$(SEEDS),$(t).$(s))))
-COV_UNITS     ?= $(UNITS)
+COV_UNITS     ?= $(filter-out sc_%,$(UNITS))
 COV_XC_RUNS   ?= $(XC_RUNS)
 # The longest runs come first, so that they start as soon as their model is built
 COV_LONG_RUNS ?= $(filter run_max.% weather.%,$(COV_TOP_RUNS))
