@@ -37,7 +37,9 @@ module kl_wxregs_chk
 
   if (CHECK_APB != 0) begin : g_apb
     logic setup;
+    logic starting;
     logic access;
+    logic ending;
     logic [11:0] word;
     logic in_drops;
     logic unmapped;
@@ -45,7 +47,9 @@ module kl_wxregs_chk
     logic illegal;
 
     assign setup = psel && !penable;
+    assign starting = psel && (!penable || !pready);
     assign access = psel && penable;
+    assign ending = access && pready;
     assign word = {paddr[11:2], 2'b00};
 
     // Own decode of the register map
@@ -89,21 +93,21 @@ module kl_wxregs_chk
     a_pslverr_with_access :
     assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access && pready);
     a_error_unmapped :
-    assert property (@(posedge clk) disable iff (!rst_n) access && unmapped |-> pslverr);
+    assert property (@(posedge clk) disable iff (!rst_n) ending && unmapped |-> pslverr);
     a_error_strobe :
     assert property (@(posedge clk) disable iff (!rst_n)
-        access && pwrite && (pstrb != 4'hF) |-> pslverr);
+        ending && pwrite && (pstrb != 4'hF) |-> pslverr);
     a_error_read_only :
-    assert property (@(posedge clk) disable iff (!rst_n) access && pwrite && read_only |-> pslverr);
+    assert property (@(posedge clk) disable iff (!rst_n) ending && pwrite && read_only |-> pslverr);
     a_error_illegal :
-    assert property (@(posedge clk) disable iff (!rst_n) access && pwrite && illegal |-> pslverr);
+    assert property (@(posedge clk) disable iff (!rst_n) ending && pwrite && illegal |-> pslverr);
     a_no_error_read :
-    assert property (@(posedge clk) disable iff (!rst_n) access && $past(
-        setup
+    assert property (@(posedge clk) disable iff (!rst_n) ending && $past(
+        starting
     ) && !pwrite && !unmapped |-> !pslverr);
     a_no_error_write :
-    assert property (@(posedge clk) disable iff (!rst_n) access && $past(
-        setup
+    assert property (@(posedge clk) disable iff (!rst_n) ending && $past(
+        starting
     ) && pwrite && !unmapped && (pstrb == 4'hF) && !read_only && !illegal |-> !pslverr);
   end
 

@@ -1,7 +1,8 @@
 // Register file: APB4 slave with shadow parameters, statistics and interrupts.
-// The slave answers with no wait state. Read data and the error flag are registered in the setup
-// phase, when address and data are already stable, and a write takes effect at the edge that ends
-// its access phase. Statistics saturate at 4,095 and a clear beats an increment in the same cycle.
+// The slave answers with no wait state. Read data and the error flag are registered at the edge
+// that starts a transfer, when address and data are already stable, and a write takes effect at the
+// edge that ends its access phase. Statistics saturate at 4,095 and a clear beats an increment in
+// the same cycle.
 module kl_regs
   import kl_pkg::*;
 #(
@@ -190,15 +191,15 @@ module kl_regs
   end
 
   // Access
-  logic setup;
-  logic access;
+  // A transfer starts with its setup phase, or at the first edge out of reset when its access
+  // phase was already under way, which then completes one edge later.
+  logic starting;
   logic access_error;
   logic write_ok;
 
-  assign setup = psel && !penable;
-  assign access = psel && penable;
+  assign starting = psel && (!penable || !pready);
   assign access_error = !mapped || (pwrite && ((pstrb != 4'hF) || !writable || !legal));
-  assign write_ok = access && pwrite && !access_error;
+  assign write_ok = psel && penable && pready && pwrite && !access_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -207,8 +208,8 @@ module kl_regs
       prdata  <= '0;
     end else begin
       pready  <= 1'b1;
-      pslverr <= setup && access_error;
-      prdata  <= (setup && !pwrite && !access_error) ? read_value : '0;
+      pslverr <= starting && access_error;
+      prdata  <= (starting && !pwrite && !access_error) ? read_value : '0;
     end
   end
 
