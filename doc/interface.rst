@@ -1466,8 +1466,9 @@ The table describes one period as up to 128 segments in rising phase order. Each
 
 Segment *k*'s bound is the START of entry *k* + 1, or 2^24 for the last segment. Its slots lie at
 START + *i* STEP for *i* = 0, 1, 2 and so on: the first slot always, and each further slot while its
-phase is below the bound and STEP is not 0. The segment after the last one is entry 0, which only
-matters for the region of a landing window.
+phase is below the bound and STEP is not 0. The last segment is the first entry with LAST set, or
+entry 127. The segment after the last one is entry 0 and the segment before entry 0 is the last one,
+which only matters for the regions of a landing window.
 
 The table has two banks, each a 128 x 64 one-port RAM. The slot planner reads only the active bank
 and APB reaches only the idle one, so no RAM port is ever shared. ``STATUS.ACTIVE_BANK`` is 0 after
@@ -1601,18 +1602,31 @@ A refill tick counter is 0 after reset. At each edge, if it is at least ``REFILL
 0 acts as 1), the edge is a tick and the counter becomes 0, otherwise it counts up by one. The period
 compared is the one in effect before the edge.
 
-A walk slot of segment *k* at edge *E* lands somewhere in its landing window from *E* to *E* +
-``LANDING_WINDOW``, because the pulse leaves up to the largest code delay after the strobe. It belongs to
-two regions when *E* + ``LANDING_WINDOW`` >= E(bound of segment *k*) and the next segment (entry 0 after
-the last) has another REGION. The slot is permitted when, for its region (both, if two) and for the
-field,
+A walk slot of segment *k* at edge *E* lands somewhere in its landing window, from *E* -
+``LANDING_LEAD`` to *E* + ``LANDING_WINDOW``. The window reaches forward because the pulse leaves up to
+the largest code delay after the strobe, and both ways because the tracker places a strobe up to 16
+cycles plus its phase times the change of the period away from the true time of its phase. Software
+therefore sets ``LANDING_LEAD`` to at least that error and ``LANDING_WINDOW`` to at least the largest
+code delay plus that error, in cycles. With the walk's *R* and ``OFFSET``, let S be the edge of the
+segment's start, E(START of entry *k*) for *k* > 0 and E(0) = *R* + ``OFFSET`` for entry 0, and B =
+E(bound of segment *k*). The window reaches the segment before when *E* - ``LANDING_LEAD`` < S, and the
+segment after when *E* + ``LANDING_WINDOW`` >= B (differences taken as signed). The slot's regions are
+the distinct values among its own REGION and the REGION of each segment that its window reaches. It is
+permitted when it has at most two regions and, for each of them and for the field,
 
     min(C, CAP) >= PULSE_ENERGY
 
-with C the credit before edge *E* and CAP and ``PULSE_ENERGY`` in effect after it. A fired slot
-charges ``PULSE_ENERGY`` to each of its regions and to the field at *E*. An unexpected emission found at
-edge *e* charges ``PULSE_ENERGY`` at *e* to the region or regions of the last fired strobe before *e*
-(none after reset) and to the field.
+with C the credit before edge *E* and CAP and ``PULSE_ENERGY`` in effect after it. A slot with three
+regions is denied. A fired slot charges ``PULSE_ENERGY`` to each of its regions and to the field at *E*.
+An unexpected emission found at edge *e* charges ``PULSE_ENERGY`` at *e* to the region or regions of the
+last fired strobe before *e* (none after reset) and to the field.
+
+A window reaches no further than the segments next to its own. A table must therefore give every segment
+more than ``LANDING_LEAD`` + ``LANDING_WINDOW`` edges, or a slot can land two segments away in a region
+that is not charged. In such a table no slot has three regions. For example, with ``LANDING_LEAD`` 32,
+``LANDING_WINDOW`` 400 and a segment starting at S = 20,000, a slot at *E* = 20,010 reaches back to
+19,978 and needs credit in the region before as well, while a slot at 20,040 needs credit only in its
+own region, unless its window reaches the next segment.
 
 At every edge each credit goes through three steps, with the settings in effect after the edge:
 
@@ -1630,7 +1644,8 @@ charged to it in (*a*, *b*]. The energy of the fired slots charged to it at edge
 most CAP_a + R. The energy that reaches it is at most CAP_a + R + U, as long as every pulse lands in its
 slot's charged region or regions. Both follow because the credit never exceeds the cap after any edge,
 a slot fires only while its clipped credit holds ``PULSE_ENERGY``, and a fired slot therefore never
-takes a credit below 0 by itself.
+takes a credit below 0 by itself. Every pulse lands in a charged region when ``LANDING_LEAD`` and
+``LANDING_WINDOW`` cover the errors above and the segments are long enough.
 
 Emission windows
 ~~~~~~~~~~~~~~~~
@@ -1695,7 +1710,7 @@ cleared. ``FAULT_CAUSE`` bits gather over faults until ``FAULT_CLEAR`` is writte
 after every edge after which IRQ_STATUS AND IRQ_ENABLE is not zero.
 
 The tracker settings (0x020 to 0x034) take effect at the edge after their write. The settings from 0x040
-to 0x064 are shadowed: a write lands in the shadow, which reads back, and the copy in effect is loaded
+to 0x068 are shadowed: a write lands in the shadow, which reads back, and the copy in effect is loaded
 from the shadow as it stands before the edge at every edge before which the state is not Locked, and at
 every rising edge accepted while the state before it is Locked. So while Locked a write takes effect at
 the next rising edge, and otherwise at the edge after the write.
@@ -1832,6 +1847,11 @@ the next rising edge, and otherwise at the edge after the write.
      - RW
      - 0
      - [23:0] per tick
+   * - 0x068
+     - LANDING_LEAD
+     - RW
+     - 32
+     - [11:0] cycles by which a slot's landing window reaches back from its edge
    * - 0x080 to 0x0A8
      - counters
      - RO
