@@ -149,11 +149,13 @@ and nothing is counted. Lane events and strobes are taken in from the first edge
 high (events are dropped as out of window, because no frame can be open yet). ``pready_o`` comes from a
 register that reset clears, so an APB access whose setup phase is at that first edge completes at the
 next edge with no wait state, like any other, while an access phase already under way when reset ends
-completes one edge later, at the second edge.
+completes one edge later, at the second edge. It is then answered like any other access.
 
 The histogram RAMs are not reset. After reset the block writes zero into both banks of every lane, which
-takes 512 cycles. ``STATUS.INIT_DONE`` rises when that is finished. ``CTRL.ENABLE`` has no effect before
-then.
+takes the first 512 edges at which ``rst_n`` is high. From the next edge on, ``INIT_DONE`` is high and a
+strobe can open a frame. For example, with *r* the first edge at which ``rst_n`` is high and ``ENABLE``
+already set by a write, a strobe at *r* + 511 opens nothing and one at *r* + 512 opens frame 0.
+``CTRL.ENABLE`` has no effect before then.
 
 Event path
 ----------
@@ -500,8 +502,9 @@ every pixel) is tested:
   candidate within two bins.
 * Otherwise, with no previous frame, the candidate is reported as uncertain instead of soft.
 
-A previous frame exists when the last frame processed was this frame's number minus one and ``ENABLE``
-has not been cleared since that previous frame opened (a reset also ends it). The previous-frame memory takes the soft bits as pass 2
+A previous frame exists when the last frame processed was this frame's number minus one and no write
+cleared ``ENABLE`` at an edge from the strobe that opened that previous frame up to the strobe that opened
+this frame, both included (a reset also ends it). The previous-frame memory takes the soft bits as pass 2
 set them, before any change to uncertain, and includes suppressed candidates. A protected soft candidate
 that is neither fog nor rain is reported as uncertain when there is no previous frame, like any other.
 The NO_PREV flag is reported in both builds. The previous-frame memory keeps the bins and soft bits of all candidates of
@@ -637,6 +640,12 @@ cycle as a frame opens is not seen by that frame.
 Statistics counters count events since reset or the last ``STAT_CLEAR`` and saturate at 4,095. A clear
 and an increment in the same cycle leave 0. When any counter reaches 4,095, ``IRQ_STATUS.SATURATION`` is
 set.
+
+A counter, an ``IRQ_STATUS`` bit and ``LAST_FRAME`` take their new value at most 16 cycles after the
+strobe, lane event, or last beat of a record or snapshot that moves them. ``FOG_COUNT`` and
+``RAIN_COUNT``, and the ``SATURATION`` bit that they set, count a frame's suppressions at most 16 cycles
+after its last record has been taken. Within that bound the latency is free, and the same-cycle rules
+apply to the cycle at which the block counts.
 
 .. list-table::
    :header-rows: 1
