@@ -1477,7 +1477,8 @@ Segment *k*'s bound is the START of entry *k* + 1, or 2^24 for the last segment.
 START + *i* STEP for *i* = 0, 1, 2 and so on: the first slot always, and each further slot while its
 phase is below the bound and STEP is not 0. The last segment is the first entry with LAST set, or
 entry 127. The segment after the last one is entry 0 and the segment before entry 0 is the last one,
-which only matters for the regions of a landing window.
+which only matters for the regions of a landing window. For those, entry 0 reaches down to phase 0
+whatever its START, so a phase below it lies in entry 0's REGION.
 
 The table has two banks, each a 128 x 64 one-port RAM. The slot planner reads only the active bank
 and APB reaches only the idle one, so no RAM port is ever shared. ``STATUS.ACTIVE_BANK`` is 0 after
