@@ -646,6 +646,10 @@ def main(argv=None):
                                                segment_of)
         bad = sum(1 for key in chk.failed if key[0] == "read")
         chk.say(f"register reads: {judged} judged, {bad} departing from the model")
+    if scene.write_responses:
+        judged = kl_check_regs.check_write_responses(chk, scene)
+        bad = sum(1 for key in chk.failed if key[0] == "write")
+        chk.say(f"write responses: {judged} judged, {bad} departing from the model")
     return finish(chk, args, stats)
 
 

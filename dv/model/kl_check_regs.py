@@ -26,6 +26,8 @@ REG_ID_ERROR_COUNT = 0x024
 REG_FOG_COUNT = 0x028
 REG_RAIN_COUNT = 0x02C
 REG_LAST_FRAME = 0x030
+REG_FRAME_CFG = 0x040
+REG_DETECT_CFG = 0x074
 DROP_BASE = 0x100
 DROP_REASONS = 5
 DROP_PARITY, DROP_WINDOW, DROP_HOT, DROP_OVERRUN, DROP_FIFO = range(5)
@@ -297,11 +299,31 @@ class SegmentRegs:
         return 0
 
 
+def mapped(address):
+    address &= 0xFFC
+    if address >= DROP_BASE:
+        lane, offset = divmod(address - DROP_BASE, 32)
+        return lane < km.LANES and offset < 4 * DROP_REASONS
+    return address <= REG_LAST_FRAME or REG_FRAME_CFG <= address <= REG_DETECT_CFG
+
+
+def write_refused(scene, address, data, strobe):
+    """pslverr_o of a write: a strobe low, an unmapped or read-only address, an illegal value."""
+    if strobe != 0xF:
+        return 1
+    _, _, ok = km.apply_write(km.Params(), 0, address, data, bool(scene.snapshot_en))
+    return int(not ok)
+
+
 def check_read(regs, scene, read, address, data, seen_slverr):
     """Returns a text for every way the read departs from the specification."""
     address &= 0xFFC
     bad = []
-    if seen_slverr:
+    expected_slverr = int(not mapped(address))
+    if seen_slverr != expected_slverr:
+        bad.append(f"read of {reg_name(address)} ends with pslverr {seen_slverr}, expected "
+                   f"{expected_slverr}")
+    if seen_slverr or expected_slverr:
         return bad
 
     if address in regs.counters:
@@ -357,12 +379,15 @@ def check_read(regs, scene, read, address, data, seen_slverr):
 
 
 def reg_name(address):
-    names = {0x014: "FRAME_COUNT", 0x018: "OVERRUN_COUNT", 0x01C: "MISSING_COUNT",
+    names = {0x000: "CTRL", 0x004: "STATUS", 0x008: "BUILD", 0x00C: "IRQ_STATUS",
+             0x014: "FRAME_COUNT", 0x018: "OVERRUN_COUNT", 0x01C: "MISSING_COUNT",
              0x020: "DUP_COUNT", 0x024: "ID_ERROR_COUNT", 0x028: "FOG_COUNT",
              0x02C: "RAIN_COUNT", 0x010: "IRQ_ENABLE", 0x040: "FRAME_CFG", 0x044: "WINDOW",
              0x048: "HOT_CFG", 0x04C: "SHOT_CFG", 0x050: "PILEUP_CFG", 0x054: "TAPS",
              0x058: "FILTER", 0x05C: "MIN_HEIGHT", 0x060: "NOISE_MIN", 0x064: "CLASS_CFG",
              0x068: "WEATHER_CFG", 0x06C: "RANGE_CFG", 0x070: "SNAP_CFG", 0x074: "DETECT_CFG"}
+    if not mapped(address):
+        return f"{address:03x}"
     if address >= DROP_BASE:
         lane, offset = divmod(address - DROP_BASE, 32)
         reason = ["parity", "window", "hot", "overrun", "fifo"][offset // 4]
@@ -390,3 +415,15 @@ def check_registers(chk, scene, segments, infos, snap_parts, segment_of):
                 chk.failed.add(("read", index, read))
                 chk.say(f"MISMATCH segment {index} read at edge {read}: {text}")
     return judged
+
+
+def check_write_responses(chk, scene):
+    """Judges the pslverr_o of every write logged with its strobes and response; returns the
+    number judged."""
+    for edge, address, data, strobe, seen in scene.write_responses:
+        expected = write_refused(scene, address, data, strobe)
+        if seen != expected:
+            chk.failed.add(("write", edge))
+            chk.say(f"MISMATCH write at edge {edge}: {reg_name(address & 0xFFC)} = {data:08x} "
+                    f"with pstrb {strobe:x} ends with pslverr {seen}, expected {expected}")
+    return len(scene.write_responses)

@@ -340,6 +340,7 @@ class Scene:
     test: str = ""
     resets: list = field(default_factory=list)
     apb: list = field(default_factory=list)
+    write_responses: list = field(default_factory=list)
     reads: list = field(default_factory=list)
     settled: list = field(default_factory=list)
     strobes: list = field(default_factory=list)
@@ -371,7 +372,13 @@ def parse_scene(path):
                     last_edge = max(last_edge, int(parts[2]))
                 elif kind == "apb":
                     edge = int(parts[1])
-                    scene.apb.append((edge, int(parts[2], 16), int(parts[3], 16)))
+                    addr, data = int(parts[2], 16), int(parts[3], 16)
+                    strobe = int(parts[4], 16) if len(parts) > 4 else 0xF
+                    # a write with a strobe low changes nothing
+                    if strobe == 0xF:
+                        scene.apb.append((edge, addr, data))
+                    if len(parts) > 5:
+                        scene.write_responses.append((edge, addr, data, strobe, int(parts[5])))
                     last_edge = max(last_edge, edge)
                 elif kind == "read":
                     edge = int(parts[1])
@@ -510,8 +517,9 @@ class Replay:
                 self._write(edge, *payload)
         while reset_index < len(resets) and resets[reset_index][0] <= scene.end:
             first, last = resets[reset_index]
-            self._advance(first)
-            self._end_segment(first - 1, cut=True)
+            if self.segments:
+                self._advance(first)
+                self._end_segment(first - 1, cut=True)
             self._start_segment(last)
             reset_index += 1
         self._advance(scene.end)

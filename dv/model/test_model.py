@@ -517,6 +517,56 @@ def test_register_writes():
     assert ok and enable == 1
 
 
+def judge_accesses(lines):
+    """Register reads and write responses of a scene judged alone; returns the mismatch lines."""
+    path = write_scene(lines)
+    try:
+        scene = km.parse_scene(path)
+    finally:
+        os.unlink(path)
+    out = []
+    chk = kl_check.Checker(scene, out)
+    segments = kl_check_regs.RegReplay(scene).run()
+    infos = [(set(), {}) for _ in segments]
+    kl_check_regs.check_registers(chk, scene, segments, infos, None, kl_check.segment_of)
+    kl_check_regs.check_write_responses(chk, scene)
+    return [line for line in out if line.startswith("MISMATCH")]
+
+
+def test_access_responses():
+    # accesses completing at the second edge out of reset and after it
+    head = ["build 1 1 1", "seed 1", "test responses", "reset 0 9"]
+    good = ["apb 11 008 ffffffff f 1",  # read-only
+            "apb 13 040 02bc0000 f 1",  # SHOTS_PER_FRAME 0
+            "apb 15 044 12345678 3 1",  # strobes 0x3
+            "apb 17 040 00200010 f 0",
+            "read 11 008 08001007 0",
+            "read 19 0f0 00000000 1",
+            "read 21 044 07ff0000 0",
+            "read 23 040 00200010 0",
+            "read 25 03c 00000000 1",
+            "read 27 1f4 00000000 1",
+            "end 100"]
+    assert judge_accesses(head + good) == []
+
+    # the responses of an access that started in reset, as a faulty register file gave them
+    bad = ["apb 11 008 ffffffff f 0",
+           "apb 13 040 02bc0000 f 0",
+           "apb 15 044 12345678 3 0",
+           "read 11 008 00000000 0",
+           "read 19 0f0 00000000 0",
+           "read 21 044 07ff0000 0",
+           "end 100"]
+    text = judge_accesses(head + bad)
+    assert len(text) == 5, text
+    assert sum("expected 1" in line for line in text) == 4, text
+    assert any("BUILD reads 00000000" in line for line in text), text
+
+    # a write with strobes 0x3 changes nothing, so its data is never read back
+    text = judge_accesses(head + ["apb 15 044 12345678 3 1", "read 21 044 12345678 0", "end 100"])
+    assert len(text) == 1 and "WINDOW reads 12345678, expected 07ff0000" in text[0], text
+
+
 def even_parity(time):
     return bin(time).count("1") & 1
 
