@@ -107,8 +107,8 @@ TOP_TESTS := smoke frames burst skip zero_loss ids parity_all hot window_limits 
              range_limits ranging worst_time fog_target fog_merge rain_first night_rain \
              overrun_apb overrun_release one_shot token_five enable_clear snap_stall reset_mid regs \
              run_max stress_frames stress_overrun stress_regs \
-             reset_apb bank_freed span_limit
-MIN_TESTS := smoke frames fog_target rain_first
+             reset_apb reset_access bank_freed span_limit
+MIN_TESTS := smoke frames fog_target rain_first reset_access
 WEATHER_SEEDS := 1 2
 KNOWN_FAIL := stress_regs.10
 # Runs beside the seed list: a reset that holds rst_n low for one edge only, and a one-shot frame

@@ -85,6 +85,262 @@ task automatic test_reset_apb();
            write_edge);
 endtask
 
+// An APB access under way when reset ends, and the register read back after it
+typedef struct {
+  string       name;
+  bit          write;
+  logic [11:0] address;
+  logic [31:0] data;
+  logic [3:0]  strobe;
+  bit          error;
+  logic [11:0] check_address;
+  logic [31:0] check_value;
+} reset_access_t;
+
+localparam int ResetAccessKinds = 6;
+localparam int ResetAccessLegal = ResetAccessKinds - 1;
+
+// Writable registers for the partial-strobe write, with their reset values
+localparam logic [11:0] ResetAccessPartial[5] = '{
+    REG_IRQ_ENABLE,
+    REG_HOT_CFG,
+    REG_PILEUP_CFG,
+    REG_TAPS,
+    REG_RANGE_CFG
+};
+localparam logic [31:0] ResetAccessPartialReset[5] = '{
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0008,
+    32'h0103_0301,
+    32'hfff8_95e5
+};
+
+function automatic reset_access_t reset_access_case(int kind, int shots);
+  reset_access_t access = '{
+      name: "",
+      write: 1'b1,
+      address: '0,
+      data: 32'(rng.next()),
+      strobe: 4'hf,
+      error: 1'b1,
+      check_address: '0,
+      check_value: '0
+  };
+  int pick = rng.below(5);
+  case (kind)
+    0: begin
+      access.name = "read of BUILD";
+      access.write = 1'b0;
+      access.address = REG_BUILD;
+      access.error = 1'b0;
+      access.check_address = REG_BUILD;
+      access.check_value = ctl_build_value();
+    end
+    1: begin
+      access.name = "read of 0F0";
+      access.write = 1'b0;
+      access.address = 12'h0f0;
+    end
+    2: begin
+      access.name = "write of BUILD";
+      access.address = REG_BUILD;
+      access.check_address = REG_BUILD;
+      access.check_value = ctl_build_value();
+    end
+    3: begin
+      access.name = "write of FRAME_CFG with SHOTS_PER_FRAME 0";
+      access.address = REG_FRAME_CFG;
+      access.data[15:0] = 16'h0;
+      access.check_address = REG_FRAME_CFG;
+      access.check_value = 32'h02bc_0040;
+    end
+    4: begin
+      access.name = $sformatf("write of %03h with pstrb 3", ResetAccessPartial[pick]);
+      access.address = ResetAccessPartial[pick];
+      access.data = ~ResetAccessPartialReset[pick];
+      access.strobe = 4'h3;
+      access.check_address = ResetAccessPartial[pick];
+      access.check_value = ResetAccessPartialReset[pick];
+    end
+    default: begin
+      access.name = "write of FRAME_CFG";
+      access.address = REG_FRAME_CFG;
+      access.data = {16'(ListenTimeout), 16'(shots)};
+      access.error = 1'b0;
+      access.check_address = REG_FRAME_CFG;
+      access.check_value = access.data;
+    end
+  endcase
+  if (!access.write) begin
+    access.data   = '0;
+    access.strobe = 4'h0;
+  end
+  return access;
+endfunction
+
+// A logged read for the model, with the error the register table gives
+task automatic reset_access_read(logic [11:0] address, output logic [31:0] data);
+  longint unsigned done_edge;
+  bit slverr;
+  apb.transfer(1'b0, address, '0, data, slverr, done_edge);
+  $fwrite(scene_fd, "read %0d %03h %08h %0d\n", done_edge, address, data, slverr);
+  if (slverr !== !stress_mapped(address)) begin
+    report_error($sformatf("APB read %03h at edge %0d: pslverr %0b", address, done_edge, slverr));
+  end
+endtask
+
+// Traffic settings after a reset. FRAME_CFG is left alone where the access at the end of reset
+// wrote it, so that its frames show whether the write took effect.
+task automatic reset_access_setup(int shots, bit write_frame_cfg);
+  logic [31:0] shot_cfg = '0;
+  shot_cfg[7:0]   = 8'(stim.tracker.skip_max);
+  shot_cfg[20:16] = 5'd4;
+  if (write_frame_cfg) ctl_frame_cfg(shots);
+  else ctl_set_frame_shots(shots);
+  write_reg(REG_SHOT_CFG, shot_cfg);
+  write_reg(REG_IRQ_ENABLE, 32'h7f);
+  stim.tracker.listen_timeout = ListenTimeout;
+  stim.plant.spad_count = 4;
+  stim.tdc.deliver_limit = ListenTimeout - 1;
+endtask
+
+// Resets of kl_top alone, each cutting two short frames at a random point. The last edge of each
+// reset holds the setup phase of one access, which must wait at the first edge out of reset and end
+// at the second with the response of any other access. The legal FRAME_CFG write comes last, and
+// the frames after it must use it.
+task automatic test_reset_access();
+  kl_scene scene;
+  kl_frame_tracker tracker;
+  int order[ResetAccessKinds];
+  int shots = 8 + rng.below(17);
+  int hold;
+  longint unsigned reset_edge;
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned done_edge;
+  logic [31:0] data;
+  reset_access_t access;
+
+  foreach (order[index]) order[index] = index;
+  for (int index = ResetAccessLegal - 1; index > 0; index--) begin
+    int other = rng.below(index + 1);
+    int kept = order[index];
+    order[index] = order[other];
+    order[other] = kept;
+  end
+
+  ctl_start();
+  reset_access_setup(shots, 1'b1);
+  rec_sink.ready_rate = rng.range(0.4, 0.9);
+  enable();
+  scene = ctl_scene();
+
+  foreach (order[index]) begin
+    // Two frames, then the reset in the second, while its records drain or once they are out
+    for (int shot = 0; shot < 2 * shots; shot++) begin
+      if (shot == shots)
+        reset_edge = next_shot_edge + 64'(rng.below(shots * ShotPeriod + 2 * ProcessTarget));
+      plan_shot(scene, shot % shots, next_id, 0);
+    end
+    shots  = 8 + rng.below(17);
+    access = reset_access_case(order[index], shots);
+    hold   = 1 + rng.below(4);
+
+    wait_edge(reset_edge);
+    first = edge_count;
+    last  = first + 64'(hold - 1);
+    rst_n = 1'b0;
+    $fwrite(scene_fd, "reset %0d %0d\n", first, last);
+    drains_before = u_dut.u_hist_mon.drained_banks();
+    stim.shots.delete();
+    tracker = new();
+    stim.tracker = tracker;
+    apb.tracker = tracker;
+    ctl_records = new();
+    rec_check = ctl_records;
+    rec_sink.consumer = ctl_records;
+    snap_check = new();
+    snap_check.pixel = -1;
+    snap_sink.consumer = snap_check;
+    ctl_extend_watchdog(64'(4 * shots * ShotPeriod + 3 * DrainAllowance));
+
+    // Setup phase at the last edge of reset, access phase from the first edge out of it
+    wait_edge(last);
+    apb_bus.psel = 1'b1;
+    apb_bus.penable = 1'b0;
+    apb_bus.pwrite = access.write;
+    apb_bus.paddr = access.address;
+    apb_bus.pwdata = access.data;
+    apb_bus.pstrb = access.strobe;
+    apb_bus.pprot = 3'(rng.below(8));
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_bus.penable = 1'b1;
+    @(posedge clk);
+    if (edge_count != last + 1)
+      $fatal(1, "reset release at edge %0d, not %0d", edge_count, last + 1);
+    if (apb_bus.pready !== 1'b0)
+      report_error($sformatf("%s: pready high at the first edge out of reset", access.name));
+    @(negedge clk);
+    done_edge = edge_count;
+    @(posedge clk);
+    if (apb_bus.pready !== 1'b1)
+      report_error($sformatf("%s: pready low at the second edge out of reset", access.name));
+    if (apb_bus.pslverr !== access.error) begin
+      report_error($sformatf(
+                   "%s at the end of reset: pslverr %b, expected %b",
+                   access.name,
+                   apb_bus.pslverr,
+                   access.error
+                   ));
+    end
+    if (access.write) begin
+      $fwrite(scene_fd, "apb %0d %03h %08h %01h %0d\n", done_edge, access.address, access.data,
+              access.strobe, apb_bus.pslverr);
+    end else begin
+      $fwrite(scene_fd, "read %0d %03h %08h %0d\n", done_edge, access.address, apb_bus.prdata,
+              apb_bus.pslverr);
+      if ($isunknown(apb_bus.prdata)) report_error($sformatf("%s: prdata unknown", access.name));
+      else if (!access.error && apb_bus.prdata !== access.check_value) begin
+        report_error($sformatf(
+                     "%s at the end of reset: prdata %08h, expected %08h",
+                     access.name,
+                     apb_bus.prdata,
+                     access.check_value
+                     ));
+      end
+    end
+    @(negedge clk);
+    apb.idle();
+
+    // Nothing changed but what the legal write wrote
+    if (access.write) begin
+      reset_access_read(access.check_address, data);
+      if (data !== access.check_value) begin
+        report_error($sformatf(
+                     "%s at the end of reset: %03h reads %08h, expected %08h",
+                     access.name,
+                     access.check_address,
+                     data,
+                     access.check_value
+                     ));
+      end
+    end
+
+    // Traffic again once INIT_DONE is up
+    wait_init_done();
+    reset_access_setup(shots, order[index] != ResetAccessLegal);
+    enable();
+    $display("kl_tb: reset at edges %0d to %0d, %s ended at edge %0d", first, last, access.name,
+             done_edge);
+  end
+
+  for (int shot = 0; shot < 2 * shots; shot++) plan_shot(scene, shot % shots, next_id, 0);
+  ctl_settle();
+  ctl_expect_drop_counters();
+endtask
+
 // Bank states as the sequencer encodes them
 localparam logic [1:0] CoverBankFree = 2'd0;
 localparam logic [1:0] CoverBankFull = 2'd2;
@@ -283,5 +539,6 @@ task automatic test_span_limit();
 endtask
 
 `KL_TEST(reset_apb)
+`KL_TEST(reset_access)
 `KL_TEST(bank_freed)
 `KL_TEST(span_limit)
