@@ -19,7 +19,9 @@ themselves read registers and record fields that they can predict from the ports
 constrained-random tests (``stress_frames``, ``stress_overrun`` and ``stress_regs``) draw scenes,
 parameter writes at any time, shot-ID faults, ``ENABLE`` clears, long output stalls, register traffic
 with W1C clears and resets in mid-traffic from their seed, and the checker then also judges every
-register read they logged.
+register read they logged. It judges the ``pslverr_o`` of each logged read and of each write that is
+logged with its strobes and response, which ``reset_access`` does for its accesses at the end of
+reset.
 
 The bound checkers in ``rtl/chk`` hold the concurrent assertions on handshakes, FIFOs, bank states,
 the token queue and the keep guard, and they run in every simulation. The unit testbenches in
@@ -285,6 +287,14 @@ Records, snapshot and registers
        a setup phase at the first edge
      - ``reset_mid``, ``reset_apb``
      - ``c_apb_first_access``, ``c_apb_first_setup``
+   * - An access phase under way when reset ends, one reset for each kind: reads of ``BUILD`` and of
+       an unmapped address, writes of ``BUILD`` and of ``FRAME_CFG`` with ``SHOTS_PER_FRAME`` 0, a
+       write with ``pstrb_i`` 0x3, and a legal write of ``FRAME_CFG``. Each waits at the first edge
+       out of reset and ends at the second with the response of any other access. A register read
+       back after a refused write is unchanged, and the frames after the legal write use its
+       ``SHOTS_PER_FRAME``.
+     - ``reset_access``, ``min-reset_access``
+     -
 
 Unreachable cover points
 ------------------------
