@@ -19,6 +19,8 @@ module kl_wxregs_chk
     input logic                            pready,
     input logic                            pslverr,
     input logic                            irq,
+    input logic                            enable,
+    input kl_param_t                       shadow,
     // Classifier side
     input logic                            cand0_valid,
     input logic          [     LANE_W-1:0] cand0_pixel,
@@ -101,6 +103,9 @@ module kl_wxregs_chk
     assert property (@(posedge clk) disable iff (!rst_n) ending && pwrite && read_only |-> pslverr);
     a_error_illegal :
     assert property (@(posedge clk) disable iff (!rst_n) ending && pwrite && illegal |-> pslverr);
+    a_write_at_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(ending && pwrite) |=> $stable(enable) && $stable(shadow));
     a_no_error_read :
     assert property (@(posedge clk) disable iff (!rst_n) ending && $past(
         starting
