@@ -341,6 +341,9 @@ task automatic test_reset_access();
   ctl_expect_drop_counters();
 endtask
 
+// These read the sequencer's bank states, which a netlist does not keep by name
+`ifndef KL_GATE_LEVEL
+
 // Bank states as the sequencer encodes them
 localparam logic [1:0] CoverBankFree = 2'd0;
 localparam logic [1:0] CoverBankFull = 2'd2;
@@ -499,6 +502,7 @@ task automatic test_bank_freed();
   $display("kl_tb: bank %0d freed %0d edges after the release, at edge %0d, strobes at %0d and %0d",
            held, delay, freed, expected_strobes[0], expected_strobes[1]);
 endtask
+`endif
 
 // The largest span the frame rules allow: 399 shots of a 400-shot frame and then a skip of 254
 // missed shots, which close it at 653. A strobe closes a frame once its span has reached
@@ -540,5 +544,7 @@ endtask
 
 `KL_TEST(reset_apb)
 `KL_TEST(reset_access)
+`ifndef KL_GATE_LEVEL
 `KL_TEST(bank_freed)
+`endif
 `KL_TEST(span_limit)
