@@ -138,6 +138,18 @@ against the reference model unless marked as a unit test or an assertion.
        opens no frame and its events are dropped as out of window.
      - sequencer proof at a run limit of 3 (``seq_prove``, ``seq_cover``), run-limit assertions in
        every simulation, ``run_max`` (a full run of 65,535 frames and strobes held back behind it)
+   * - R9
+     - An APB access whose setup phase is at the last edge of reset is in its access phase, with
+       ``pready_o`` low, at the first edge out of reset. The register file took only a setup phase
+       as the start of a transfer, so the access completed one edge later with no error and no data
+       (an unmapped read, a write to ``BUILD`` or of ``SHOTS_PER_FRAME`` 0, a write with ``pstrb_i``
+       0x3, and a read of ``BUILD`` returning 0), and a legal write acted at the wait-state edge.
+     - medium
+     - A transfer starts at a setup phase or at an access phase that meets ``pready_o`` low, and a
+       write acts only at the edge that ends its access phase. The specification says that such an
+       access is answered like any other.
+     - ``reset_access`` in both builds, the register checker's error assertions and its assertion
+       that settings change only at the end of a write
 
 Coded-shot correlator
 ---------------------
@@ -235,7 +247,8 @@ Eye-safety shot scheduler
 -------------------------
 
 The scheduler's plan was reviewed the same way, by a reviewer who read the requirements, the whole plan
-and the specifications of the other two blocks. Tests named ``sched-NAME`` run the scheduler's own
+and the specifications of the other two blocks. SR5, and R9 above, were found in the design after
+release 1.2. Tests named ``sched-NAME`` run the scheduler's own
 testbench and ``schain-NAME`` the chained testbench of all three blocks, each checked against the
 reference models.
 
@@ -287,3 +300,17 @@ reference models.
        is charged to both.
      - ``sched-region_edges`` (slots near region edges at a 1,024 ns span, checked by the plant's meter
        at the true landing angle)
+   * - SR5
+     - A 10,000-cycle mirror with 2 cycles of crossing jitter, a segment of region 2 starting at phase
+       0.95 after one of region 1, code delay 0. The tracker places the segment's first slot up to 6
+       cycles before the true time of its phase, so about 40 of 120 pulses land in region 1, which
+       the forward-only landing window neither asks nor charges, and region 1 receives about 45
+       pulses over its cap plus refills.
+     - high
+     - The landing window also reaches back from the slot's edge by ``LANDING_LEAD``, against the
+       edge of the segment's start, or of phase 0 for entry 0, whose segment before is the last one.
+       A slot whose window meets the segments on both sides in two other regions is denied, and the
+       specification asks for segments longer than the window.
+     - ``sched-landing_lead`` (that mirror and table, and the look back from entry 0, checked by the
+       plant's meter at the true landing angle), ``schain-smoke`` with code delays over the whole
+       span

@@ -1636,7 +1636,8 @@ more than ``LANDING_LEAD`` + ``LANDING_WINDOW`` edges, or a slot can land two se
 that is not charged. In such a table no slot has three regions. For example, with ``LANDING_LEAD`` 32,
 ``LANDING_WINDOW`` 400 and a segment starting at S = 20,000, a slot at *E* = 20,010 reaches back to
 19,978 and needs credit in the region before as well, while a slot at 20,040 needs credit only in its
-own region, unless its window reaches the next segment.
+own region, unless its window reaches the next segment. Note that with ``LANDING_LEAD`` above 0 the
+first slot of a segment, which lies at its START, always reaches the segment before.
 
 At every edge each credit goes through three steps, with the settings in effect after the edge:
 
