@@ -379,6 +379,7 @@
 #define KL_SC_REGION_REFILL_OFFSET        0x05Cu
 #define KL_SC_GLOBAL_CAP_OFFSET           0x060u
 #define KL_SC_GLOBAL_REFILL_OFFSET        0x064u
+#define KL_SC_LANDING_LEAD_OFFSET         0x068u
 #define KL_SC_STROBE_COUNT_OFFSET         0x080u
 #define KL_SC_FIRED_COUNT_OFFSET          0x084u
 #define KL_SC_DENIED_COUNT_OFFSET         0x088u
@@ -452,11 +453,13 @@
 #define KL_SC_TRACK_LOCK_PERIODS_SHIFT    16u
 #define KL_SC_TRACK_LOCK_PERIODS_MASK     0x00FF0000u
 
-/* kl_sched WINDOWS */
+/* kl_sched WINDOWS and LANDING_LEAD */
 #define KL_SC_WINDOWS_EMIT_SHIFT          0u
 #define KL_SC_WINDOWS_EMIT_MASK           0x00000FFFu
 #define KL_SC_WINDOWS_LANDING_SHIFT       16u
 #define KL_SC_WINDOWS_LANDING_MASK        0x0FFF0000u
+#define KL_SC_LANDING_LEAD_SHIFT          0u
+#define KL_SC_LANDING_LEAD_MASK           0x00000FFFu
 
 /* kl_sched frame log head */
 #define KL_SC_LOG_GROUP_GROUP_MASK        0x0000FFFFu

@@ -101,12 +101,13 @@ module kl_sched_chk
       used_bits   = '1;
     end else if (offset >= 12'h080 && offset <= 12'h0A8) begin
       used_bits = 32'h0000_FFFF;
-    end else if (offset >= 12'h040 && offset <= 12'h064) begin
+    end else if (offset >= 12'h040 && offset <= 12'h068) begin
       read_only = 1'b0;
       unique case (offset)
         12'h040, 12'h044, 12'h050: used_bits = 32'h0000_FFFF;
         12'h048: used_bits = 32'h0000_01FF;
         12'h04C: used_bits = 32'h0FFF_0FFF;
+        12'h068: used_bits = 32'h0000_0FFF;
         default: used_bits = 32'h00FF_FFFF;
       endcase
     end else begin

@@ -72,6 +72,7 @@ package kl_sc_pkg;
   localparam logic [SC_ADDR_W-1:0] SC_REGION_REFILL = 12'h05C;
   localparam logic [SC_ADDR_W-1:0] SC_GLOBAL_CAP = 12'h060;
   localparam logic [SC_ADDR_W-1:0] SC_GLOBAL_REFILL = 12'h064;
+  localparam logic [SC_ADDR_W-1:0] SC_LANDING_LEAD = 12'h068;
   localparam logic [SC_ADDR_W-1:0] SC_STROBE_COUNT = 12'h080;
   localparam logic [SC_ADDR_W-1:0] SC_FIRED_COUNT = 12'h084;
   localparam logic [SC_ADDR_W-1:0] SC_DENIED_COUNT = 12'h088;
@@ -121,6 +122,7 @@ package kl_sc_pkg;
   localparam logic [SHOTS_W-1:0] FRAME_SHOTS_RESET = 9'd64;
   localparam logic [WINDOW_W-1:0] EMIT_WINDOW_RESET = 12'd512;
   localparam logic [WINDOW_W-1:0] LANDING_WINDOW_RESET = 12'd400;
+  localparam logic [WINDOW_W-1:0] LANDING_LEAD_RESET = 12'd32;
   localparam logic [REFILL_PERIOD_W-1:0] REFILL_PERIOD_RESET = 24'd3330;
   localparam logic [PULSE_W-1:0] PULSE_ENERGY_RESET = 16'd1;
 
@@ -195,6 +197,7 @@ package kl_sc_pkg;
     logic [ENERGY_W-1:0]        region_refill;
     logic [ENERGY_W-1:0]        global_cap;
     logic [ENERGY_W-1:0]        global_refill;
+    logic [WINDOW_W-1:0]        landing_lead;
   } sched_cfg_t;
 
 endpackage

@@ -65,7 +65,8 @@ module kl_sc_regs
       region_cap: '0,
       region_refill: '0,
       global_cap: '0,
-      global_refill: '0
+      global_refill: '0,
+      landing_lead: LANDING_LEAD_RESET
   };
   localparam track_cfg_t TRACK_RESET = '{
       t_min: T_MIN_RESET,
@@ -97,7 +98,7 @@ module kl_sc_regs
         SC_CTRL, SC_IRQ_STATUS, SC_IRQ_ENABLE, SC_T_MIN, SC_T_MAX, SC_T_JUMP, SC_DUTY_TOL,
         SC_EDGE_TIMEOUT, SC_TRACK, SC_OFFSET, SC_SLOT_MIN, SC_FRAME_SHOTS, SC_WINDOWS,
         SC_PULSE_ENERGY, SC_REFILL_PERIOD, SC_REGION_CAP, SC_REGION_REFILL, SC_GLOBAL_CAP,
-        SC_GLOBAL_REFILL:
+        SC_GLOBAL_REFILL, SC_LANDING_LEAD:
         result = '{mapped: 1'b1, writable: 1'b1};
         SC_STATUS, SC_FAULT_CAUSE, SC_PERIOD, SC_HALF, SC_PERIOD_COUNT, SC_STROBE_COUNT,
         SC_FIRED_COUNT, SC_DENIED_COUNT, SC_LATE_COUNT, SC_SPACING_COUNT, SC_MISSED_COUNT,
@@ -201,6 +202,7 @@ module kl_sc_regs
         SC_REGION_REFILL: shadow_q.region_refill <= pwdata_i[ENERGY_W-1:0];
         SC_GLOBAL_CAP:    shadow_q.global_cap <= pwdata_i[ENERGY_W-1:0];
         SC_GLOBAL_REFILL: shadow_q.global_refill <= pwdata_i[ENERGY_W-1:0];
+        SC_LANDING_LEAD:  shadow_q.landing_lead <= pwdata_i[WINDOW_W-1:0];
         default:          ;
       endcase
     end
@@ -379,6 +381,7 @@ module kl_sc_regs
         SC_REGION_REFILL:      read_value = SC_DATA_W'(shadow_q.region_refill);
         SC_GLOBAL_CAP:         read_value = SC_DATA_W'(shadow_q.global_cap);
         SC_GLOBAL_REFILL:      read_value = SC_DATA_W'(shadow_q.global_refill);
+        SC_LANDING_LEAD:       read_value = SC_DATA_W'(shadow_q.landing_lead);
         SC_STROBE_COUNT:       read_value = SC_DATA_W'(count_q[COUNT_STROBE]);
         SC_FIRED_COUNT:        read_value = SC_DATA_W'(count_q[COUNT_FIRED]);
         SC_DENIED_COUNT:       read_value = SC_DATA_W'(count_q[COUNT_DENIED]);
