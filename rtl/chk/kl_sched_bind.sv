@@ -36,7 +36,7 @@ bind kl_sched kl_sched_chk u_sched_chk (
     .slot_fired       (u_slot_if.fired),
     .slot_unexpected  (u_slot_if.unexpected),
     .slot_region      (u_slot_if.region),
-    .slot_region_next (u_slot_if.region_next),
+    .slot_region_other(u_slot_if.region_other),
     .slot_two_regions (u_slot_if.two_regions),
     .load             (u_cfg_if.load),
     .region_credit    (u_stat_if.region_credit),

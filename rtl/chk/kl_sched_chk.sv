@@ -43,7 +43,7 @@ module kl_sched_chk
     input logic                                      slot_fired,
     input logic                                      slot_unexpected,
     input logic        [ REGION_W-1:0]               slot_region,
-    input logic        [ REGION_W-1:0]               slot_region_next,
+    input logic        [ REGION_W-1:0]               slot_region_other,
     input logic                                      slot_two_regions,
     input logic                                      load,
     input logic signed [ CREDIT_W-1:0]               region_credit    [REGIONS],
@@ -269,64 +269,65 @@ module kl_sched_chk
   // The charge of an unexpected emission at the same edge is added back before the comparison.
   logic                last_valid_q;
   logic [REGION_W-1:0] last_region_q;
-  logic [REGION_W-1:0] last_region_next_q;
+  logic [REGION_W-1:0] last_region_other_q;
   logic                last_two_q;
   logic                fired_q;
   logic [REGION_W-1:0] fired_region_q;
-  logic [REGION_W-1:0] fired_region_next_q;
+  logic [REGION_W-1:0] fired_region_other_q;
   logic                fired_two_q;
   logic                region_extra_q;
-  logic                region_next_extra_q;
+  logic                region_other_extra_q;
   logic                global_extra_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_valid_q        <= 1'b0;
-      last_region_q       <= '0;
-      last_region_next_q  <= '0;
-      last_two_q          <= 1'b0;
-      fired_q             <= 1'b0;
-      fired_region_q      <= '0;
-      fired_region_next_q <= '0;
-      fired_two_q         <= 1'b0;
-      region_extra_q      <= 1'b0;
-      region_next_extra_q <= 1'b0;
-      global_extra_q      <= 1'b0;
+      last_valid_q         <= 1'b0;
+      last_region_q        <= '0;
+      last_region_other_q  <= '0;
+      last_two_q           <= 1'b0;
+      fired_q              <= 1'b0;
+      fired_region_q       <= '0;
+      fired_region_other_q <= '0;
+      fired_two_q          <= 1'b0;
+      region_extra_q       <= 1'b0;
+      region_other_extra_q <= 1'b0;
+      global_extra_q       <= 1'b0;
     end else begin
       fired_q <= slot_fired;
       fired_region_q <= slot_region;
-      fired_region_next_q <= slot_region_next;
+      fired_region_other_q <= slot_region_other;
       fired_two_q <= slot_two_regions;
       region_extra_q      <= slot_unexpected && last_valid_q && ((last_region_q == slot_region)
-          || (last_two_q && (last_region_next_q == slot_region)));
-      region_next_extra_q <= slot_unexpected && last_valid_q && ((last_region_q == slot_region_next)
-          || (last_two_q && (last_region_next_q == slot_region_next)));
+          || (last_two_q && (last_region_other_q == slot_region)));
+      region_other_extra_q <= slot_unexpected && last_valid_q
+          && ((last_region_q == slot_region_other)
+          || (last_two_q && (last_region_other_q == slot_region_other)));
       global_extra_q <= slot_unexpected;
       if (slot_fired) begin
-        last_valid_q       <= 1'b1;
-        last_region_q      <= slot_region;
-        last_region_next_q <= slot_region_next;
-        last_two_q         <= slot_two_regions;
+        last_valid_q        <= 1'b1;
+        last_region_q       <= slot_region;
+        last_region_other_q <= slot_region_other;
+        last_two_q          <= slot_two_regions;
       end
     end
   end
 
   wide_t pulse;
   wide_t region_left;
-  wide_t region_next_left;
+  wide_t region_other_left;
   wide_t global_left;
 
   assign pulse = wide_t'(pulse_energy);
   assign region_left = wide_t'(region_credit[fired_region_q]) + (region_extra_q ? pulse : '0);
-  assign region_next_left = wide_t'(region_credit[fired_region_next_q])
-      + (region_next_extra_q ? pulse : '0);
+  assign region_other_left = wide_t'(region_credit[fired_region_other_q])
+      + (region_other_extra_q ? pulse : '0);
   assign global_left = wide_t'(global_credit) + (global_extra_q ? pulse : '0);
 
   a_fired_region :
   assert property (@(posedge clk) disable iff (!rst_n) fired_q |-> region_left >= 0);
-  a_fired_region_next :
+  a_fired_region_other :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fired_q && fired_two_q |-> region_next_left >= 0);
+      fired_q && fired_two_q |-> region_other_left >= 0);
 
   a_fired_global :
   assert property (@(posedge clk) disable iff (!rst_n) fired_q |-> global_left >= 0);

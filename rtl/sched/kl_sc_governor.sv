@@ -20,9 +20,9 @@ module kl_sc_governor
   localparam int LOAD = 1;
   localparam int PORTS = 4;
   localparam int PORT_SLOT = 0;
-  localparam int PORT_SLOT_NEXT = 1;
+  localparam int PORT_SLOT_OTHER = 1;
   localparam int PORT_LAST = 2;
-  localparam int PORT_LAST_NEXT = 3;
+  localparam int PORT_LAST_OTHER = 3;
   localparam logic TICK_RESET = REFILL_PERIOD_RESET <= 1;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -101,20 +101,20 @@ module kl_sc_governor
   // Last fired strobe, for the charge of an unexpected emission
   logic                last_valid_q;
   logic [REGION_W-1:0] last_region_q;
-  logic [REGION_W-1:0] last_region_next_q;
+  logic [REGION_W-1:0] last_region_other_q;
   logic                last_two_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_valid_q       <= 1'b0;
-      last_region_q      <= '0;
-      last_region_next_q <= '0;
-      last_two_q         <= 1'b0;
+      last_valid_q        <= 1'b0;
+      last_region_q       <= '0;
+      last_region_other_q <= '0;
+      last_two_q          <= 1'b0;
     end else if (slot.fired) begin
-      last_valid_q       <= 1'b1;
-      last_region_q      <= slot.region;
-      last_region_next_q <= slot.region_next;
-      last_two_q         <= slot.two_regions;
+      last_valid_q        <= 1'b1;
+      last_region_q       <= slot.region;
+      last_region_other_q <= slot.region_other;
+      last_two_q          <= slot.two_regions;
     end
   end
 
@@ -124,16 +124,16 @@ module kl_sc_governor
 
   // Permit, on the credits before the edge against cap and pulse after it
   wide_t slot_credit;
-  wide_t slot_next_credit;
+  wide_t slot_other_credit;
   logic permit_copy[COPIES];
 
   assign slot_credit = widen(credit_q[slot.region]);
-  assign slot_next_credit = widen(credit_q[slot.region_next]);
+  assign slot_other_credit = widen(credit_q[slot.region_other]);
 
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
       permit_copy[copy] = caps_hold[copy] && (slot_credit >= pulse[copy])
-          && (!slot.two_regions || (slot_next_credit >= pulse[copy]))
+          && (!slot.two_regions || (slot_other_credit >= pulse[copy]))
           && (widen(global_q) >= pulse[copy]);
     end
   end
@@ -165,9 +165,9 @@ module kl_sc_governor
   credit_t                last_once  [COPIES] [PORTS];
 
   assign port_region[PORT_SLOT] = slot.region;
-  assign port_region[PORT_SLOT_NEXT] = slot.region_next;
+  assign port_region[PORT_SLOT_OTHER] = slot.region_other;
   assign port_region[PORT_LAST] = last_region_q;
-  assign port_region[PORT_LAST_NEXT] = last_region_next_q;
+  assign port_region[PORT_LAST_OTHER] = last_region_other_q;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -198,28 +198,28 @@ module kl_sc_governor
   always_comb begin
     for (int region = 0; region < REGIONS; region++) begin
       logic    on_slot;
-      logic    on_slot_next;
+      logic    on_slot_other;
       logic    on_last;
-      logic    on_last_next;
+      logic    on_last_other;
       logic    last_hit;
       credit_t with_slot;
       credit_t kept;
       credit_t loaded;
       on_slot = port_region[PORT_SLOT] == REGION_W'(region);
-      on_slot_next = slot.two_regions && (port_region[PORT_SLOT_NEXT] == REGION_W'(region));
+      on_slot_other = slot.two_regions && (port_region[PORT_SLOT_OTHER] == REGION_W'(region));
       on_last = port_region[PORT_LAST] == REGION_W'(region);
-      on_last_next = last_two_q && (port_region[PORT_LAST_NEXT] == REGION_W'(region));
-      last_hit = unexpected_charge && (on_last || on_last_next);
+      on_last_other = last_two_q && (port_region[PORT_LAST_OTHER] == REGION_W'(region));
+      last_hit = unexpected_charge && (on_last || on_last_other);
       if (last_hit) begin
-        with_slot = on_slot ? slot_twice[PORT_SLOT] : slot_twice[PORT_SLOT_NEXT];
-        kept = on_last ? last_once[KEEP][PORT_LAST] : last_once[KEEP][PORT_LAST_NEXT];
-        loaded = on_last ? last_once[LOAD][PORT_LAST] : last_once[LOAD][PORT_LAST_NEXT];
+        with_slot = on_slot ? slot_twice[PORT_SLOT] : slot_twice[PORT_SLOT_OTHER];
+        kept = on_last ? last_once[KEEP][PORT_LAST] : last_once[KEEP][PORT_LAST_OTHER];
+        loaded = on_last ? last_once[LOAD][PORT_LAST] : last_once[LOAD][PORT_LAST_OTHER];
       end else begin
-        with_slot = on_slot ? slot_once[PORT_SLOT] : slot_once[PORT_SLOT_NEXT];
+        with_slot = on_slot ? slot_once[PORT_SLOT] : slot_once[PORT_SLOT_OTHER];
         kept = region_base[KEEP][region];
         loaded = region_base[LOAD][region];
       end
-      if (slot.fired && (on_slot || on_slot_next)) begin
+      if (slot.fired && (on_slot || on_slot_other)) begin
         credit_d[region] = with_slot;
       end else begin
         credit_d[region] = cfg.load ? loaded : kept;

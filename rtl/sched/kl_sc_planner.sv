@@ -1,8 +1,8 @@
 // Slot planner of the shot scheduler: the segment table walk, the strobes and the frame groups.
 // The walk turns each slot of the active bank into an edge and asks the governor for a permit at
-// that edge. A slot fires when the credits permit it and the state is Locked before and after its
-// edge. The groups, their completion and the frame log see every strobe, and APB reaches the
-// idle bank through the table port.
+// that edge. A slot fires when it has at most two regions, the credits permit it and the state is
+// Locked before and after its edge. The groups, their completion and the frame log see every
+// strobe, and APB reaches the idle bank through the table port.
 module kl_sc_planner
   import kl_sc_pkg::*;
 (
@@ -25,6 +25,7 @@ module kl_sc_planner
   logic locked_q;
   logic leave;
   logic walk_slot;
+  logic three_regions;
   logic fired;
   logic fire_clear;
   logic strobe;
@@ -35,6 +36,7 @@ module kl_sc_planner
   logic table_read;
   logic [SEG_ADDR_W-1:0] table_addr;
   segment_t table_data;
+  logic [SEG_ADDR_W-1:0] last_index;
 
   // Settings and state
   assign slot_min = (cfg.active.slot_min < SlotMinFloor) ? SlotMinFloor : cfg.active.slot_min;
@@ -42,7 +44,8 @@ module kl_sc_planner
   assign leave = locked_q && (track.state_d != ST_LOCKED);
 
   // Fire
-  assign fired = walk_slot && locked_q && (track.state_d == ST_LOCKED) && slot.permit;
+  assign fired = walk_slot && !three_regions && locked_q && (track.state_d == ST_LOCKED)
+      && slot.permit;
 
   kl_sc_walk #(
       .GAP_W(GapW)
@@ -56,17 +59,20 @@ module kl_sc_planner
       .offset        (cfg.active.offset),
       .slot_min      (slot_min),
       .landing_window(cfg.active.landing_window),
+      .landing_lead  (cfg.active.landing_lead),
       .completing    (completing),
       .strobe        (strobe),
       .gap           (gap),
       .table_read    (table_read),
       .table_addr    (table_addr),
       .table_data    (table_data),
+      .last_index    (last_index),
       .slot          (walk_slot),
       .slot_phase    (slot_phase),
       .region        (slot.region),
-      .region_next   (slot.region_next),
+      .region_other  (slot.region_other),
       .two_regions   (slot.two_regions),
+      .three_regions (three_regions),
       .fire_clear    (fire_clear),
       .late          (stat.late),
       .spacing       (stat.spacing),
@@ -118,6 +124,7 @@ module kl_sc_planner
       .port_addr   (table_port.addr),
       .port_wdata  (table_port.wdata),
       .port_rdata  (table_port.rdata),
+      .last_index  (last_index),
       .active_bank (stat.active_bank),
       .swap_pending(stat.swap_pending)
   );

@@ -2,10 +2,11 @@
 interface kl_sc_slot_if;
   import kl_sc_pkg::*;
 
-  // A slot of the walk strobes at the coming edge, with its region or regions
+  // A slot of the walk strobes at the coming edge, with its own region and, when its landing
+  // window reaches a segment before or after with another region, that one as well
   logic                slot;
   logic [REGION_W-1:0] region;
-  logic [REGION_W-1:0] region_next;
+  logic [REGION_W-1:0] region_other;
   logic                two_regions;
 
   // Credits allow the slot, judged on the credits before the coming edge
@@ -18,11 +19,11 @@ interface kl_sc_slot_if;
   logic                unexpected;
 
   modport planner(
-      output slot, output region, output region_next, output two_regions, input permit,
+      output slot, output region, output region_other, output two_regions, input permit,
       output fired
   );
   modport governor(
-      input slot, input region, input region_next, input two_regions, output permit,
+      input slot, input region, input region_other, input two_regions, output permit,
       input fired, input unexpected
   );
   modport emit(input fired, output unexpected);

@@ -1,6 +1,8 @@
 // Two banks of the segment table, the walk on the active one and APB on the idle one.
 // Both masters take the bank from the active bank before the edge of their access, so a swap at
-// that edge never moves an access to the other bank and no bank is ever reached by both.
+// that edge never moves an access to the other bank and no bank is ever reached by both. Flops
+// beside each bank hold the LAST bit of every entry, from which we give the walk the index of the
+// active bank's last segment.
 module kl_sc_table
   import kl_sc_pkg::*;
 (
@@ -17,11 +19,17 @@ module kl_sc_table
     input  logic     [SEG_ADDR_W-1:0] port_addr,
     input  logic     [     SEG_W-1:0] port_wdata,
     output logic     [     SEG_W-1:0] port_rdata,
+    output logic     [SEG_ADDR_W-1:0] last_index,
     output logic                      active_bank,
     output logic                      swap_pending
 );
 
   localparam int Banks = 2;
+  localparam int GroupSize = 8;
+  localparam int Groups = SEGMENTS / GroupSize;
+  localparam int GroupW = $clog2(GroupSize);
+  localparam logic [SEG_ADDR_W-1:0] LastEntry = SEG_ADDR_W'(SEGMENTS - 1);
+  localparam int LastBit = PHASE_W + REGION_W + 1;
 
   logic active_q;
   logic pending_q;
@@ -69,6 +77,57 @@ module kl_sc_table
     );
   end
 
+  // LAST bits, written with their entry
+  logic [Banks-1:0][SEGMENTS-1:0] last_bits_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_bits_q <= '0;
+    end else begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (port_write && port_access[bank]) begin
+          last_bits_q[bank][port_addr] <= port_wdata[LastBit];
+        end
+      end
+    end
+  end
+
+  // Last segment of the active bank: the first entry with LAST set, or the final entry. The bits
+  // are searched in groups of eight to keep the priority chains short.
+  logic [SEGMENTS-1:0] active_last;
+  logic [Groups-1:0] group_any;
+  logic [Groups-1:0][GroupW-1:0] group_first;
+  logic [SEG_ADDR_W-1:0] last_index_d;
+  logic [SEG_ADDR_W-1:0] last_index_q;
+
+  assign active_last = last_bits_q[active_q];
+
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      group_any[group]   = |active_last[group*GroupSize+:GroupSize];
+      group_first[group] = '0;
+      for (int entry = GroupSize - 1; entry >= 0; entry--) begin
+        if (active_last[group*GroupSize+entry]) begin
+          group_first[group] = GroupW'(entry);
+        end
+      end
+    end
+    last_index_d = LastEntry;
+    for (int group = Groups - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        last_index_d = {(SEG_ADDR_W - GroupW)'(group), group_first[group]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_index_q <= LastEntry;
+    end else begin
+      last_index_q <= last_index_d;
+    end
+  end
+
   // Read data, from the bank each master read last
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -86,6 +145,7 @@ module kl_sc_table
 
   assign walk_data    = segment_t'(bank_rdata[walk_bank_q]);
   assign port_rdata   = bank_rdata[port_bank_q];
+  assign last_index   = last_index_q;
   assign active_bank  = active_q;
   assign swap_pending = pending_q;
 

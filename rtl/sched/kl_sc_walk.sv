@@ -5,6 +5,8 @@
 // it is done within the 16 edges after which the step is ready, and the step then resolves as a
 // FIRE-clear segment, a late or spacing skip, or a wait for the slot edge. There the slot is
 // checked again, and it strobes unless a group completion runs or a strobe came within SLOT_MIN.
+// The compares also tell whether the slot's landing window reaches back into the segment before
+// or on into the one after, which gives the regions the governor must judge.
 module kl_sc_walk
   import kl_sc_pkg::*;
 #(
@@ -19,17 +21,20 @@ module kl_sc_walk
     input  logic signed [  OFFSET_W-1:0] offset,
     input  logic        [SLOT_MIN_W-1:0] slot_min,
     input  logic        [  WINDOW_W-1:0] landing_window,
+    input  logic        [  WINDOW_W-1:0] landing_lead,
     input  logic                         completing,
     input  logic                         strobe,
     input  logic        [     GAP_W-1:0] gap,
     output logic                         table_read,
     output logic        [SEG_ADDR_W-1:0] table_addr,
     input  segment_t                     table_data,
+    input  logic        [SEG_ADDR_W-1:0] last_index,
     output logic                         slot,
     output logic        [   PHASE_W-1:0] slot_phase,
     output logic        [  REGION_W-1:0] region,
-    output logic        [  REGION_W-1:0] region_next,
+    output logic        [  REGION_W-1:0] region_other,
     output logic                         two_regions,
+    output logic                         three_regions,
     output logic                         fire_clear,
     output logic                         late,
     output logic                         spacing,
@@ -50,7 +55,8 @@ module kl_sc_walk
   localparam logic [CountW-1:0] AtMore = AtFetch - 4;
   localparam logic [CountW-1:0] AtSlotEdge = AtBound - CountW'(MultLatency);
   localparam logic [CountW-1:0] AtBoundEdge = AtSlotEdge - 1;
-  localparam logic [CountW-1:0] AtRegions = AtSlotEdge - 2;
+  localparam logic [CountW-1:0] AtReach = AtSlotEdge - 2;
+  localparam logic [CountW-1:0] AtRegions = AtSlotEdge - 3;
 
   // How the step after a resolved one is found
   typedef enum logic [1:0] {
@@ -77,6 +83,7 @@ module kl_sc_walk
   logic [PHASE_W:0] phase_next_q;
   logic [PHASE_W:0] bound_q;
   logic [REGION_W-1:0] region_next_q;
+  logic [REGION_W-1:0] region_before_q;
   logic last_q;
   logic more_q;
 
@@ -84,9 +91,14 @@ module kl_sc_walk
   logic [TIME_W-1:0] slot_edge_q;
   logic [TIME_W-1:0] bound_edge_q;
   logic [TIME_W-1:0] window_end_q;
+  logic [TIME_W-1:0] start_lead_q;
+  logic reach_before_q;
+  logic reach_next_q;
   logic late_q;
   logic [GAP_W-1:0] lead_q;
+  logic [REGION_W-1:0] other_q;
   logic two_q;
+  logic three_q;
   logic spaced_q;
   logic edge_spaced_q;
 
@@ -108,6 +120,10 @@ module kl_sc_walk
   logic [TIME_W-1:0] mult_edge;
   logic [TIME_W-1:0] lead_full;
   logic [TIME_W-1:0] window_excess;
+  logic [TIME_W-1:0] window_early;
+  logic before_differs;
+  logic next_differs;
+  logic three_now;
   logic [GAP_W:0] reach_plain;
   logic [GAP_W:0] reach_after_strobe;
   logic [GAP_W:0] gap_after;
@@ -176,7 +192,8 @@ module kl_sc_walk
     end
   end
 
-  // Entry reads: entry 0 and 1 for a new walk, the entry after the next one for a new segment
+  // Entry reads: entry 0, entry 1 and the last segment for a new walk, the entry after the next
+  // one for a new segment
   always_comb begin
     table_read = 1'b0;
     table_addr = '0;
@@ -186,19 +203,23 @@ module kl_sc_walk
     end else if (preparing && (count_q == AtFirst) && (advance_q == ADVANCE_START)) begin
       table_read = 1'b1;
       table_addr = SEG_ADDR_W'(1);
+    end else if (preparing && (count_q == AtSecond) && (advance_q == ADVANCE_START)) begin
+      table_read = 1'b1;
+      table_addr = last_index;
     end
   end
 
-  // Current and next entry, slot phase
+  // Current and next entry, the region before, slot phase
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      current_q      <= '0;
-      next_q         <= '0;
-      index_q        <= '0;
-      region_first_q <= '0;
-      phase_q        <= '0;
-      base_q         <= '0;
-      ready_edge_q   <= '0;
+      current_q       <= '0;
+      next_q          <= '0;
+      index_q         <= '0;
+      region_first_q  <= '0;
+      region_before_q <= '0;
+      phase_q         <= '0;
+      base_q          <= '0;
+      ready_edge_q    <= '0;
     end else if (preparing) begin
       if (count_q == AtFetch) begin
         ready_edge_q <= now_q + TIME_W'(STEP_EDGES - 1);
@@ -211,9 +232,10 @@ module kl_sc_walk
             phase_q <= phase_next_q[PHASE_W-1:0];
           end
           default: begin
-            current_q <= next_q;
-            index_q   <= index_q + 1'b1;
-            phase_q   <= next_q.start;
+            current_q       <= next_q;
+            region_before_q <= current_q.region;
+            index_q         <= index_q + 1'b1;
+            phase_q         <= next_q.start;
           end
         endcase
       end
@@ -227,6 +249,10 @@ module kl_sc_walk
       if (((count_q == AtFirst) && (advance_q == ADVANCE_SEGMENT)) ||
           ((count_q == AtSecond) && (advance_q == ADVANCE_START))) begin
         next_q <= table_data;
+      end
+
+      if ((count_q == AtBound) && (advance_q == ADVANCE_START)) begin
+        region_before_q <= table_data.region;
       end
     end
   end
@@ -265,33 +291,67 @@ module kl_sc_walk
       .edge_time(mult_edge)
   );
 
-  // Late, lead over the ready edge and the end of the landing window
+  // Late, lead over the ready edge and both ends of the landing window
   // Differences of edge numbers are taken modulo 2^32, and every edge compared lies within 2^28
-  // of the ready edge, so the sign bit tells the order.
+  // of the ready edge, so the sign bit tells the order. The segment's start edge is the bound edge
+  // of the step before, or the walk's base for entry 0, and we keep it with the lead added.
   assign lead_full = slot_edge_q - ready_edge_q;
   assign window_excess = window_end_q - bound_edge_q;
+  assign window_early = slot_edge_q - start_lead_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_edge_q  <= '0;
-      bound_edge_q <= '0;
-      window_end_q <= '0;
-      late_q       <= 1'b0;
-      lead_q       <= '0;
-      two_q        <= 1'b0;
+      start_lead_q <= '0;
+    end else if (preparing) begin
+      if ((count_q == AtFetch) && (advance_q == ADVANCE_SEGMENT)) begin
+        start_lead_q <= bound_edge_q + TIME_W'(landing_lead);
+      end
+      if ((count_q == AtFirst) && (advance_q == ADVANCE_START)) begin
+        start_lead_q <= base_q + TIME_W'(landing_lead);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_edge_q    <= '0;
+      bound_edge_q   <= '0;
+      window_end_q   <= '0;
+      late_q         <= 1'b0;
+      lead_q         <= '0;
+      reach_before_q <= 1'b0;
+      reach_next_q   <= 1'b0;
     end else if (preparing) begin
       if (count_q == AtSlotEdge) begin
         slot_edge_q <= mult_edge;
       end
       if (count_q == AtBoundEdge) begin
-        bound_edge_q <= mult_edge;
-        window_end_q <= slot_edge_q + TIME_W'(landing_window);
-        late_q       <= lead_full[TIME_W-1];
-        lead_q       <= (lead_full[TIME_W-1:GAP_W] == '0) ? lead_full[GAP_W-1:0] : LeadMax;
+        bound_edge_q   <= mult_edge;
+        window_end_q   <= slot_edge_q + TIME_W'(landing_window);
+        late_q         <= lead_full[TIME_W-1];
+        lead_q         <= (lead_full[TIME_W-1:GAP_W] == '0) ? lead_full[GAP_W-1:0] : LeadMax;
+        reach_before_q <= window_early[TIME_W-1];
       end
-      if (count_q == AtRegions) begin
-        two_q <= !window_excess[TIME_W-1] && (region_next_q != current_q.region);
+      if (count_q == AtReach) begin
+        reach_next_q <= !window_excess[TIME_W-1];
       end
+    end
+  end
+
+  // Regions: the own one and those of the segments reached, at most two of them told apart
+  assign before_differs = reach_before_q && (region_before_q != current_q.region);
+  assign next_differs = reach_next_q && (region_next_q != current_q.region);
+  assign three_now = before_differs && next_differs && (region_before_q != region_next_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      other_q <= '0;
+      two_q   <= 1'b0;
+      three_q <= 1'b0;
+    end else if (preparing && (count_q == AtRegions)) begin
+      other_q <= before_differs ? region_before_q : region_next_q;
+      two_q   <= (before_differs || next_differs) && !three_now;
+      three_q <= three_now;
     end
   end
 
@@ -325,16 +385,17 @@ module kl_sc_walk
 
   // The walk takes the start phase from the entry as it arrives and never reads reserved bits
   logic unused_entry;
-  assign unused_entry = ^{current_q.reserved, current_q.start};
+  assign unused_entry  = ^{current_q.reserved, current_q.start};
 
-  assign slot         = slot_now;
-  assign slot_phase   = phase_q;
-  assign region       = current_q.region;
-  assign region_next  = region_next_q;
-  assign two_regions  = two_q;
-  assign fire_clear   = resolve_clear;
-  assign late         = resolve_late;
-  assign spacing      = resolve_spacing || skip_at_slot_edge;
-  assign missed       = start && walk_q;
+  assign slot          = slot_now;
+  assign slot_phase    = phase_q;
+  assign region        = current_q.region;
+  assign region_other  = other_q;
+  assign two_regions   = two_q;
+  assign three_regions = three_q;
+  assign fire_clear    = resolve_clear;
+  assign late          = resolve_late;
+  assign spacing       = resolve_spacing || skip_at_slot_edge;
+  assign missed        = start && walk_q;
 
 endmodule
