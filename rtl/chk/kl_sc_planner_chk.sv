@@ -10,6 +10,10 @@ module kl_sc_planner_chk
     input lock_state_e                   state_q,
     input lock_state_e                   state_d,
     input logic                          permit,
+    input logic        [   REGION_W-1:0] region,
+    input logic        [   REGION_W-1:0] region_other,
+    input logic                          two_regions,
+    input logic                          three_regions,
     input logic        [ SLOT_MIN_W-1:0] slot_min,
     input logic        [    SHOTS_W-1:0] frame_shots,
     input logic                          strobe,
@@ -25,6 +29,8 @@ module kl_sc_planner_chk
     input logic        [LOG_COUNT_W-1:0] log_filled,
     input logic        [LOG_LEVEL_W-1:0] log_level,
     input logic                          active_bank,
+    input logic        [   SEGMENTS-1:0] active_last,
+    input logic        [ SEG_ADDR_W-1:0] last_index,
     input logic                          table_read,
     input logic                          port_read,
     input logic                          port_write,
@@ -142,6 +148,42 @@ module kl_sc_planner_chk
 
   a_fire_walk_only :
   assert property (@(posedge clk) disable iff (!rst_n) fired |-> walk_slot);
+
+  // Regions of a walk slot
+  a_three_regions_denied :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_slot && three_regions |-> !fired);
+
+  a_two_regions_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_slot && two_regions |-> region_other != region);
+
+  a_regions_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_slot |-> !(two_regions && three_regions));
+
+  // Last segment of the active bank, from our own search of its LAST bits
+  logic [SEG_ADDR_W-1:0] first_last;
+  logic [SEG_ADDR_W-1:0] first_last_q;
+
+  always_comb begin
+    first_last = SEG_ADDR_W'(SEGMENTS - 1);
+    for (int entry = SEGMENTS - 1; entry >= 0; entry--) begin
+      if (active_last[entry]) begin
+        first_last = SEG_ADDR_W'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_last_q <= SEG_ADDR_W'(SEGMENTS - 1);
+    end else begin
+      first_last_q <= first_last;
+    end
+  end
+
+  a_last_index :
+  assert property (@(posedge clk) disable iff (!rst_n) last_index == first_last_q);
 
   // Segment table banks
   a_walk_active_bank :

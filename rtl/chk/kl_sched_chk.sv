@@ -323,6 +323,10 @@ module kl_sched_chk
       + (region_other_extra_q ? pulse : '0);
   assign global_left = wide_t'(global_credit) + (global_extra_q ? pulse : '0);
 
+  a_fired_regions_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_fired && slot_two_regions |-> slot_region != slot_region_other);
+
   a_fired_region :
   assert property (@(posedge clk) disable iff (!rst_n) fired_q |-> region_left >= 0);
   a_fired_region_other :
