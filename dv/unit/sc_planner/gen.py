@@ -31,13 +31,13 @@ SLOT_MIN_FLOOR = 834
 LOG_DEPTH = 16
 END_FULL, END_NO_FIRE, END_FAULT, END_DISABLE = 0, 1, 2, 3
 
-RESET_SETTINGS = {"offset": 0, "slot_min": 834, "frame_shots": 64, "landing": 400}
+RESET_SETTINGS = {"offset": 0, "slot_min": 834, "frame_shots": 64, "landing": 400, "lead": 32}
 
 # Columns of an expected line. Pulses are those of the edge, status and head as they stand after it.
 COLUMNS = ("edge strobe id fire fill denied late spacing missed push overflow "
            "active pending completing level next_id "
            "head_group head_period head_phase head_fired head_denied head_filled head_end "
-           "region region_next two_regions "
+           "region region_other two_regions three_regions "
            "push_group push_period push_phase push_fired push_denied push_filled push_end "
            "read read_high read_low").split()
 
@@ -81,6 +81,11 @@ class Stim:
 NO_STIM = Stim()
 
 
+def last_segment(bank):
+    """The first entry with LAST set, or the final entry."""
+    return next((index for index, word in enumerate(bank) if Entry(word).last), ENTRIES - 1)
+
+
 class Walk:
     """One walk of the active bank."""
 
@@ -89,6 +94,7 @@ class Walk:
         self.estimate = estimate
         self.base = start + offset
         self.bank = bank
+        self.region_last = Entry(bank[last_segment(bank)]).region
         self.waiting = False
         self.cleared_at = None
         self.held_back = False
@@ -106,6 +112,8 @@ class Walk:
         self.bound = PHASE_ONE if self.last else following.start
         self.region = entry.region
         self.region_next = following.region
+        self.region_before = Entry(self.bank[index - 1]).region if index else self.region_last
+        self.start_edge = self.edge_of(entry.start) if index else self.base
         self.fire = entry.fire
         self.step = entry.step
         self.phase = entry.start
@@ -125,10 +133,16 @@ class Walk:
         self.ready = edge + STEP_EDGES
         return True
 
-    def regions(self, landing):
-        two = (self.slot_edge + landing >= self.edge_of(self.bound)
-               and self.region_next != self.region)
-        return self.region, self.region_next, int(two)
+    def regions(self, landing, lead):
+        """Own region, the other one when there are exactly two, two and three regions."""
+        reached = {self.region}
+        if self.slot_edge - lead < self.start_edge:
+            reached.add(self.region_before)
+        if self.slot_edge + landing >= self.edge_of(self.bound):
+            reached.add(self.region_next)
+        others = sorted(reached - {self.region})
+        other = others[0] if len(others) == 1 else 0
+        return self.region, other, int(len(reached) == 2), int(len(reached) == 3)
 
 
 class Planner:
@@ -244,7 +258,7 @@ class Planner:
                         slot = walk
                 slot_info = None
                 if slot is not None:
-                    slot_info = (walk.phase,) + walk.regions(before["landing"])
+                    slot_info = (walk.phase,) + walk.regions(before["landing"], before["lead"])
                 if new_state != LOCKED:
                     self.walk = None
                 elif resolved and not walk.advance(edge):
@@ -259,7 +273,8 @@ class Planner:
                 and edge - self.last_strobe >= slot_min)
         assert not (fill and slot is not None), f"two strobes at {edge}"
 
-        fire = slot is not None and state == LOCKED and new_state == LOCKED and permit(edge)
+        fire = (slot is not None and state == LOCKED and new_state == LOCKED and permit(edge)
+                and not slot_info[4])
         strobe = slot is not None or fill
         shot_id = 0
         push = None
@@ -326,6 +341,10 @@ class Planner:
             counts["clear_at_leave"] += 1
         if slot is not None:
             counts["two_regions"] += slot_info[3]
+            counts["three_regions"] += slot_info[4]
+            if (walk.slot_edge - before["lead"] < walk.start_edge
+                    and walk.region_before != walk.region):
+                counts["back_reach_entry_0" if walk.index == 0 else "back_reach"] += 1
             if new_state != LOCKED:
                 counts["slot_at_leave"] += 1
         if push is not None:
@@ -341,7 +360,7 @@ class Planner:
         if not any(pulses) and status == self.shown:
             return None
         self.shown = status
-        region = slot_info[1:] if slot is not None else (0, 0, 0)
+        region = slot_info[1:] if slot is not None else (0, 0, 0, 0)
         entry = push if push is not None else (0, 0, 0, 0, 0, 0, 0)
         read_word = read_data if read_data is not None else 0
         fields = [edge, int(strobe), shot_id, int(fire), int(fill), int(denied),
@@ -580,6 +599,38 @@ def handover_table(rng, period, step):
     return fill_table(words, rng)
 
 
+def exact_phase(cycles, period):
+    """The smallest phase whose edge is the given number of cycles after the walk's base."""
+    return -(-cycles * PHASE_ONE // period)
+
+
+REACH_PERIOD = 40000
+REACH_LEAD = 1000
+REACH_LANDING = 1200
+LATE_LAST = (exact_phase(9100, REACH_PERIOD), 20)
+
+
+def reach_table(rng):
+    """Segments for both ends of the landing window at a 40,000-cycle period. Entry 2 is shorter
+    than the window and lies between three regions. Entry 6 is the last, so the entries after it
+    are never walked, and their regions must not be taken for the one before entry 0."""
+    def phase(cycles):
+        return exact_phase(cycles, REACH_PERIOD)
+    words = [
+        pack(0, 10, True, False, phase(999)),
+        pack(phase(5900), 11, True, False, phase(1000)),
+        pack(phase(8800), 12, True, False, 0),
+        pack(phase(9100), 13, True, False, 0),
+        pack(phase(12000), 14, True, False, 0),
+        pack(phase(12300), 13, True, False, 0),
+        pack(phase(20000), 15, True, True, phase(4700)),
+    ]
+    tail = fill_table(words, rng)[len(words):]
+    # Keep the unwalked entries out of regions 10 to 20, so that a wrong pick shows
+    tail = [(word & ~(63 << 24)) | (rng.choice([1, 2, 3, 40, 63]) << 24) for word in tail]
+    return words + tail
+
+
 def example_table(rng):
     """The period worked through in the design document."""
     words = [
@@ -628,12 +679,62 @@ def example_check():
                 log.append(row)
     assert [row["edge"] for row in strobes] == [55198, 56336, 57474, 58308], strobes
     assert [row["fill"] for row in strobes] == [0, 0, 0, 1]
-    assert [row["two_regions"] for row in strobes] == [0, 0, 1, 0]
-    assert (strobes[2]["region"], strobes[2]["region_next"]) == (5, 6)
+    # The first slot of segment 1 lies on the segment's start edge, so with the lead of 32 its window
+    # reaches back into segment 0 (region 4). The third one reaches on into segment 2 (region 6).
+    assert [row["two_regions"] for row in strobes] == [1, 0, 1, 0]
+    assert (strobes[0]["region"], strobes[0]["region_other"]) == (5, 4)
+    assert (strobes[2]["region"], strobes[2]["region_other"]) == (5, 6)
     fired = sum(row["fire"] for row in strobes)
     assert len(log) == 1 and log[0]["edge"] == 58308
     assert [log[0][name] for name in ("push_phase", "push_fired", "push_denied", "push_filled",
                                       "push_end")] == [0x080000, fired, 3 - fired, 1, END_NO_FIRE]
+
+
+def landing_check():
+    """The slots of reach_table with OFFSET 16, LANDING_LEAD 1,000 and LANDING_WINDOW 1,200, worked
+    out from "Energy governor" by hand. Edges are cycles after the walk's base R + 16 and list the
+    strobe, its other region when it has two, and whether it has three and so strobes with fire
+    low.
+    Entry 0 at 0 and 999 reaches back past R + 16 into the last segment (entry 6, region 15), at
+    1,998 it no longer does. At 4,995 the window reaches 6,195, past entry 1 at 5,900. Entry 1 at
+    5,900 reaches back into region 10 and at 6,900 just not (6,900 - 1,000 is its start), and at
+    7,900 its window reaches entry 2 at 8,800. Entry 2 at 8,800 reaches region 11 behind and region
+    13 ahead, three in all. Entry 3 at 9,100 and entry 5 at 12,300 are 300 after a strobe and are
+    spacing skips. Entry 4 at 12,000 reaches region 13 on both sides, two in all. Entry 6 at 20,000
+    reaches back into region 13, and at 38,800 its window ends exactly on the period's end at
+    40,000 and reaches entry 0 (region 10)."""
+    expected = [(0, [15], 0), (999, [15], 0), (1998, [], 0), (2997, [], 0), (3996, [], 0),
+                (4995, [11], 0), (5900, [10], 0), (6900, [], 0), (7900, [12], 0),
+                (8800, [], 1), (12000, [13], 0), (20000, [13], 0), (24700, [], 0),
+                (29400, [], 0), (34100, [], 0), (38800, [10], 0)]
+    rng = random.Random(3)
+    words = reach_table(rng)
+    assert last_segment(words) == 6
+    assert len({Entry(word).region for word in words[7:]} & set(range(10, 21))) == 0
+    model = Planner()
+    for bank in (0, 1):
+        model.banks[bank] = list(words)
+        model.written[bank] = [True] * ENTRIES
+    model.settings = dict(RESET_SETTINGS, offset=16, landing=REACH_LANDING, lead=REACH_LEAD)
+    model.state = LOCKED
+    model.edge = 99999
+    stim = Stim()
+    stim.rise = True
+    stim.period = REACH_PERIOD
+    model.step(stim)
+    base = 100016
+    seen = []
+    for _ in range(REACH_PERIOD - 100):
+        line = model.step(NO_STIM)
+        if line is not None:
+            row = dict(zip(COLUMNS, (int(v) for v in line.split())))
+            if row["strobe"]:
+                three = row["three_regions"]
+                others = [row["region_other"]] if row["two_regions"] else []
+                if three:
+                    assert not row["fire"] and row["denied"] and not others
+                seen.append((row["edge"] - base, others, three))
+    assert seen == expected, seen
 
 
 # Scenario
@@ -839,6 +940,32 @@ def build(seed):
         for name in ("edge_skip_after_clear", "slot_after_edge_skip") + cases:
             assert gained[name] > 0, f"handover case with step {step} misses {name}"
 
+    # Both ends of the landing window on reach_table. Then a pending swap taken at a rise, with
+    # entry 3 written at that edge as the new last segment (region 20) of the bank that becomes
+    # active: the walk that starts there must take region 20 as the one before entry 0.
+    period = REACH_PERIOD
+    scene.set_state(end + 7, OFF)
+    edge = scene.write_bank(end + 20, reach_table(rng))
+    scene.swap(edge + 2)
+    scene.configure(edge + 3, slot_min=834, frame_shots=16, offset=16, landing=REACH_LANDING,
+                    lead=REACH_LEAD)
+    lock = scene.lock(edge + 10, [period] * 4)
+    end = scene.run_periods([period] * 2)
+    edge = scene.write_bank(end + 100, reach_table(rng))
+    scene.swap(edge + 2)
+    swap_edge = scene.run_periods([period])
+    scene.write_entry(swap_edge, 3, pack(LATE_LAST[0], LATE_LAST[1], True, True, 0))
+    end = scene.run_periods([period] * 2)
+    scene.pops(lock, end, 5000)
+    scene.run_to(end)
+    first = {}
+    for line in scene.lines:
+        row = dict(zip(COLUMNS, (int(v) for v in line.split())))
+        if row["strobe"] and not row["fill"]:
+            first[row["edge"]] = (row["region"], row["region_other"], row["two_regions"])
+    for walk_start, before in ((swap_edge - period, 15), (swap_edge, 20), (end - period, 20)):
+        assert first.get(walk_start + 16) == (10, before, 1), (walk_start, first.get(walk_start + 16))
+
     # The rest: random tables, periods and settings, with faults, disables and swaps
     for _ in range(6):
         scene.set_state(end + 7, FAULT if rng.random() < 0.5 else OFF)
@@ -848,7 +975,8 @@ def build(seed):
         edge = scene.write_bank(end + 20, table)
         scene.swap(edge + 2)
         scene.configure(edge + 3, slot_min=slot_min, frame_shots=rng.choice([1, 4, 16, 100]),
-                        offset=rng.randint(-200, 200), landing=rng.randint(0, 3000))
+                        offset=rng.randint(-200, 200), landing=rng.randint(0, 3000),
+                        lead=rng.choice([0, 32, rng.randint(0, 4095)]))
         lock = scene.lock(edge + 10, [period] * 4, lock_periods=rng.randint(1, 4))
         runs = [period + rng.randint(-period // 50, period // 50) for _ in range(rng.randint(3, 6))]
         if rng.random() < 0.5:
@@ -885,7 +1013,7 @@ def mult_vectors(rng, count):
 
 def write_stim(scene, finish, path):
     """Lines: EDGE rise PERIOD STATE | EDGE state STATE | EDGE cfg OFFSET SLOT_MIN FRAME_SHOTS
-    LANDING | EDGE swap | EDGE pop | EDGE read INDEX | EDGE write INDEX HIGH LOW | EDGE end.
+    LANDING LEAD | EDGE swap | EDGE pop | EDGE read INDEX | EDGE write INDEX HIGH LOW | EDGE end.
     Rise, state, swap, pop, read and write act at EDGE; cfg holds after EDGE."""
     out = []
     for edge in sorted(scene.stims):
@@ -898,7 +1026,7 @@ def write_stim(scene, finish, path):
         if stim.cfg is not None:
             c = stim.cfg
             out.append(f"{edge} cfg {c['offset']} {c['slot_min']} {c['frame_shots']} "
-                       f"{c['landing']}")
+                       f"{c['landing']} {c['lead']}")
         if stim.swap:
             out.append(f"{edge} swap")
         if stim.pop:
@@ -922,6 +1050,7 @@ def main(argv=None):
 
     example_check()
     walk_check()
+    landing_check()
     scene, finish = build(args.seed)
     write_stim(scene, finish, out / "stim.txt")
     (out / "expect.txt").write_text("\n".join(scene.lines) + "\n")
@@ -929,7 +1058,8 @@ def main(argv=None):
 
     counts = scene.model.counts
     needed = ["strobe", "fired", "denied", "fill", "late", "spacing", "missed", "push",
-              "overflow", "clear", "read", "two_regions", "slot_at_ready", "slot_at_leave",
+              "overflow", "clear", "read", "two_regions", "three_regions", "back_reach",
+              "back_reach_entry_0", "slot_at_ready", "slot_at_leave",
               "end_0", "end_1", "end_2", "end_3", "swap", "pop_at_push", "edge_skip_completing",
               "edge_skip_after_clear", "edge_skip_spacing", "slot_after_edge_skip",
               "edge_skip_at_last_fill", "clear_at_leave",

@@ -3,7 +3,7 @@
 module tb_kl_sc_planner;
   import kl_sc_pkg::*;
 
-  localparam int Columns = 36;
+  localparam int Columns = 37;
   localparam int ReportLimit = 20;
   localparam int MultEdges = 6;
   localparam logic [TIME_W-1:0] PermitMix = 32'd2654435761;
@@ -15,8 +15,8 @@ module tb_kl_sc_planner;
   localparam int ColPush = 9;
   localparam int ColStatus = 11;
   localparam int ColRegion = 23;
-  localparam int ColEntry = 26;
-  localparam int ColRead = 33;
+  localparam int ColEntry = 27;
+  localparam int ColRead = 34;
 
   typedef longint line_t[Columns];
 
@@ -25,6 +25,7 @@ module tb_kl_sc_planner;
     logic [SLOT_MIN_W-1:0]      slot_min;
     logic [SHOTS_W-1:0]         frame_shots;
     logic [WINDOW_W-1:0]        landing_window;
+    logic [WINDOW_W-1:0]        landing_lead;
   } settings_t;
 
   logic clk = 1'b0;
@@ -97,6 +98,7 @@ module tb_kl_sc_planner;
     longint b;
     longint c;
     longint d;
+    longint e;
     int fields;
     file = $fopen(path("stim.txt"), "r");
     if (file == 0) begin
@@ -105,7 +107,7 @@ module tb_kl_sc_planner;
     while ($fgets(
         text, file
     )) begin
-      fields = $sscanf(text, "%d %s %d %d %d %d", edge_number, kind, a, b, c, d);
+      fields = $sscanf(text, "%d %s %d %d %d %d %d", edge_number, kind, a, b, c, d, e);
       if (fields < 2) begin
         continue;
       end
@@ -122,6 +124,10 @@ module tb_kl_sc_planner;
           settings_at[edge_number].slot_min = SLOT_MIN_W'(b);
           settings_at[edge_number].frame_shots = SHOTS_W'(c);
           settings_at[edge_number].landing_window = WINDOW_W'(d);
+          settings_at[edge_number].landing_lead = WINDOW_W'(e);
+          if (fields != 7) begin
+            $fatal(1, "stim.txt: %s", text);
+          end
         end
         "swap":  swap_at[edge_number] = 1'b1;
         "pop":   pop_at[edge_number] = 1'b1;
@@ -250,6 +256,7 @@ module tb_kl_sc_planner;
     u_cfg_if.active.slot_min = settings.slot_min;
     u_cfg_if.active.frame_shots = settings.frame_shots;
     u_cfg_if.active.landing_window = settings.landing_window;
+    u_cfg_if.active.landing_lead = settings.landing_lead;
     u_cfg_if.swap = swap_at.exists(edge_number);
     u_cfg_if.log_pop = pop_at.exists(edge_number);
 
@@ -281,10 +288,12 @@ module tb_kl_sc_planner;
     row[8] = u_stat_if.missed;
     row[ColPush] = u_stat_if.log_push;
     row[10] = u_stat_if.log_overflow;
+    // The second region is only defined for a slot with two
     if (u_slot_if.slot) begin
       row[ColRegion]   = u_slot_if.region;
-      row[ColRegion+1] = u_slot_if.region_next;
+      row[ColRegion+1] = u_slot_if.two_regions ? u_slot_if.region_other : '0;
       row[ColRegion+2] = u_slot_if.two_regions;
+      row[ColRegion+3] = u_dut.three_regions;
     end
     if (u_stat_if.log_push) begin
       row[ColEntry]   = u_dut.u_group.entry.group;
@@ -404,6 +413,7 @@ module tb_kl_sc_planner;
     settings.slot_min = SLOT_MIN_RESET;
     settings.frame_shots = FRAME_SHOTS_RESET;
     settings.landing_window = LANDING_WINDOW_RESET;
+    settings.landing_lead = LANDING_LEAD_RESET;
     u_cfg_if.enable_q = 1'b0;
     u_cfg_if.enable_d = 1'b0;
     u_cfg_if.active = '0;
