@@ -99,8 +99,9 @@ REGION_CAP = 6
 REGION_REFILL = 7
 GLOBAL_CAP = 8
 GLOBAL_REFILL = 9
-SHADOW_MASKS = (0xFFFF, 0xFFFF, 0x1FF, 0x0FFF0FFF, 0xFFFF) + (0xFFFFFF,) * 5
-SHADOW_RESET = (0, 834, 64, 0x01900200, 1, 3330, 0, 0, 0, 0)
+LANDING_LEAD = 10
+SHADOW_MASKS = (0xFFFF, 0xFFFF, 0x1FF, 0x0FFF0FFF, 0xFFFF) + (0xFFFFFF,) * 5 + (0xFFF,)
+SHADOW_RESET = (0, 834, 64, 0x01900200, 1, 3330, 0, 0, 0, 0, 32)
 
 # Counters, in register order from 0x080
 STROBE = 0
@@ -131,6 +132,9 @@ CORNERS = (
     "walk slot strobing after a completion skipped one of its walk",
     "refill tick at a fired slot",
     "slot charged to two regions",
+    "slot reaching the segment before",
+    "slot of entry 0 reaching the last segment",
+    "slot denied for three regions",
     "governor settings change at a rising edge while Locked",
     "SWAP written while not Locked",
     "SWAP written while Locked",
@@ -188,6 +192,10 @@ def emit_window(settings):
 
 def landing_window(settings):
     return settings[WINDOWS] >> 16 & 0xFFF
+
+
+def landing_lead(settings):
+    return settings[LANDING_LEAD]
 
 
 def refill_period(settings):
@@ -349,6 +357,8 @@ class Walk:
         self.step = seg_step(entry)
         self.phase = seg_start(entry)
         self.slot_edge = self.edge_of(self.phase)
+        self.start_edge = self.base if index == 0 else self.slot_edge
+        self.bound_edge = self.edge_of(self.bound)
 
     def advance(self, edge):
         """Move on after the step resolved at edge. False when the walk has ended."""
@@ -364,11 +374,28 @@ class Walk:
         self.ready = edge + STEP_GAP
         return True
 
-    def regions(self, landing):
-        if (self.slot_edge + landing >= self.edge_of(self.bound)
-                and self.next_region != self.region):
-            return (self.region, self.next_region)
-        return (self.region,)
+    def previous_region(self):
+        """REGION of the segment before this one: the last segment for entry 0."""
+        if self.segment:
+            return seg_region(self.entry(self.segment - 1))
+        index = 0
+        while index < ENTRIES - 1 and not self.entry(index)[0] >> 31:
+            index += 1
+        return seg_region(self.entry(index))
+
+    def reaches_back(self, lead):
+        return self.slot_edge - lead < self.start_edge
+
+    def regions(self, lead, landing):
+        """Distinct regions of the slot's landing window, its own first."""
+        regions = [self.region]
+        if self.reaches_back(lead):
+            before = self.previous_region()
+            if before not in regions:
+                regions.append(before)
+        if self.slot_edge + landing >= self.bound_edge and self.next_region not in regions:
+            regions.append(self.next_region)
+        return tuple(regions)
 
 
 class Governor:
@@ -894,7 +921,11 @@ class Model:
                                         "its walk"] += 1
                 if slot is not None:
                     slot_phase = walk.phase
-                    slot_regions = walk.regions(landing_window(after))
+                    slot_regions = walk.regions(landing_lead(after), landing_window(after))
+                    if walk.reaches_back(landing_lead(after)):
+                        res.corners["slot reaching the segment before"] += 1
+                        if walk.segment == 0:
+                            res.corners["slot of entry 0 reaching the last segment"] += 1
                 if self.trace and (resolved or walk.waiting and walk.ready == edge):
                     outcome = ("SEGMENT" if clear_segment else COUNTER_NAMES[skip] if skip
                                is not None else "STROBE" if slot is not None else "WAIT")
@@ -924,7 +955,9 @@ class Model:
         fire = False
         charges = {}
         energy = after[PULSE_ENERGY]
-        if slot is not None and state == LOCKED and new_state == LOCKED:
+        if slot is not None and len(slot_regions) > 2:
+            res.corners["slot denied for three regions"] += 1
+        elif slot is not None and state == LOCKED and new_state == LOCKED:
             fire = (min(gov.value(FIELD), after[GLOBAL_CAP]) >= energy
                     and all(min(gov.value(r), after[REGION_CAP]) >= energy for r in slot_regions))
         if fire:

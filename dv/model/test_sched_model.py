@@ -75,7 +75,7 @@ class Bench:
                         accesses=sorted(self.accesses), end=end)
 
 
-def locked_bench(entries, caps=(100, 10, 100, 10), offset=0xFFFC, extra=()):
+def locked_bench(entries, caps=(100, 10, 100, 10), offset=0xFFFC, extra=(), enable=100):
     """Table swapped in, LOCK_PERIODS 1, caps set, enabled at 100: Locked at LOCK_EDGE."""
     bench = Bench()
     bench.table(entries)
@@ -86,7 +86,7 @@ def locked_bench(entries, caps=(100, 10, 100, 10), offset=0xFFFC, extra=()):
         bench.write(0x058 + 4 * index, value)
     for addr, value in extra:
         bench.write(addr, value)
-    bench.write(0x000, sm.CTRL_ENABLE, edge=100)
+    bench.write(0x000, sm.CTRL_ENABLE, edge=enable)
     bench.mirror()
     return bench
 
@@ -212,6 +212,169 @@ def test_landing_window_charges_two_regions():
         got = reads(res)
         assert got[LOCK_EDGE + 700] == (99, 0)
         assert got[LOCK_EDGE + 702] == (99 if 9 in charged else 100, 0)
+
+
+def region_reads(bench, edge, regions):
+    for k, region in enumerate(regions):
+        bench.read(edge + 2 * k, 0x100 + 4 * region)
+    return {region: edge + 2 * k for k, region in enumerate(regions)}
+
+
+def test_landing_window_reaches_the_segment_before():
+    # Segment 0 (region 3) has one slot at R + 321. Segment 1 (region 9) starts at phase 0x020000,
+    # S = R - 4 + 1,300. Its first slot lies at S, so with any lead it reaches region 3 of
+    # segment 0. Its second slot, at phase 0x036000, lies at R - 4 + 2,195, 895 edges after S: it
+    # reaches back only with a lead of 896 or more. A lead above 325 also takes the slot of entry 0
+    # back past R - 4 into the last segment, region 9. The next refill tick after R is at
+    # R + 2,334, after the reads.
+    entries = [(FIRE | 3 << 24 | 0x008000, 0), (FIRE | LAST | 9 << 24 | 0x020000, 0x016000)]
+    r = LOCK_EDGE
+    for lead, charged in [(32, [(3,), (9, 3), (9,)]), (0, [(3,), (9,), (9,)]),
+                          (325, [(3,), (9, 3), (9,)]), (326, [(3, 9), (9, 3), (9,)]),
+                          (895, [(3, 9), (9, 3), (9,)]), (896, [(3, 9), (9, 3), (9, 3)])]:
+        bench = locked_bench(entries, extra=[(0x068, lead), (0x048, 1)])
+        where = region_reads(bench, r + 2200, (3, 9))
+        bench.read(r + 2210, 0x068)
+        res = sm.run(bench.scene(r + 2300))
+        assert strobes(res)[:3] == [(r + 321, 0, 1), (r + 1296, 1, 1), (r + 2191, 2, 1)], lead
+        assert [s[5] for s in res.strobes[:3]] == charged, lead
+        got = reads(res)
+        assert got[where[3]] == (100 - sum(3 in c for c in charged), 0), lead
+        assert got[where[9]] == (100 - sum(9 in c for c in charged), 0), lead
+        assert got[r + 2210] == (lead, 0)
+
+
+def test_landing_lead_is_shadowed_while_locked():
+    # a lead of 0 written while Locked takes effect at the next rising edge, after the slots
+    entries = [(FIRE | 3 << 24 | 0x008000, 0), (FIRE | LAST | 9 << 24 | 0x020000, 0)]
+    r = LOCK_EDGE
+    bench = locked_bench(entries, extra=[(0x048, 1)])
+    bench.write(0x068, 0x12345000, edge=r + 100)
+    bench.read(r + 102, 0x068)
+    where = region_reads(bench, r + 1400, (3, 9))
+    res = sm.run(bench.scene(r + 1500))
+    assert [s[5] for s in res.strobes] == [(3,), (9, 3)]
+    got = reads(res)
+    assert got[r + 102] == (0, 0)
+    assert got[where[3]] == (98, 0) and got[where[9]] == (99, 0)
+
+
+def test_entry_0_reaches_back_to_the_last_segment():
+    # S of entry 0 is R + OFFSET = R - 4 whatever its START. A first slot at phase 3,224 lies at
+    # R - 4 + 31 = R + 27, and R + 27 - 32 < R - 4, so it reaches the last segment. At phase 3,225
+    # it lies at R + 28 and reaches back to R - 4 exactly, which is not before S. Both slots are
+    # after the ready edge R + 16, so neither is late.
+    assert (3224 * PERIOD) >> 24 == 31 and (3225 * PERIOD) >> 24 == 32
+    r = LOCK_EDGE
+    for phase, landed in [(3224, r + 27), (3225, r + 28)]:
+        # entry 1 is the first with LAST, so entry 127's region 11 is never used
+        entries = [(FIRE | 5 << 24 | phase, 0), (FIRE | LAST | 7 << 24 | 0x080000, 0)]
+        bench = locked_bench(entries, extra=[(0x048, 1)])
+        bench.write(SEG_LO + 8 * 127, FIRE | 11 << 24 | 0xF00000, edge=60)
+        bench.write(SEG_HI + 8 * 127, 0, edge=62)
+        where = region_reads(bench, r + 1000, (5, 7, 11))
+        res = sm.run(bench.scene(r + 1100))
+        assert strobes(res)[0] == (landed, 0, 1)
+        reached = phase == 3224
+        assert res.strobes[0][5] == ((5, 7) if reached else (5,))
+        got = reads(res)
+        assert got[where[5]] == (99, 0)
+        assert got[where[7]] == (99 if reached else 100, 0)
+        assert got[where[11]] == (100, 0)
+
+
+def test_entry_0_reaches_back_to_entry_127_without_last():
+    # No entry has LAST, so the last segment is entry 127 (region 11). Entries 1 to 126 are
+    # segments with FIRE clear of region 7.
+    entries = [(FIRE | 5 << 24 | 3224, 0)]
+    entries += [(7 << 24 | 0x080000 + 0x1000 * k, 0) for k in range(1, 127)]
+    entries.append((11 << 24 | 0xF00000, 0))
+    bench = Bench()
+    bench.table(entries)
+    bench.write(0x000, sm.CTRL_SWAP)
+    bench.write(0x034, 0x00010040)
+    bench.write(0x040, 0xFFFC)
+    bench.write(0x048, 1)
+    for index, value in enumerate((100, 10, 100, 10)):
+        bench.write(0x058 + 4 * index, value)
+    bench.write(0x000, sm.CTRL_ENABLE, edge=bench.edge)
+    bench.mirror()
+    r = LOCK_EDGE
+    where = region_reads(bench, r + 1000, (5, 7, 11))
+    res = sm.run(bench.scene(r + 1100))
+    assert res.stopped == ""
+    assert strobes(res)[0] == (r + 27, 0, 1)
+    assert res.strobes[0][5] == (5, 11)
+    got = reads(res)
+    assert got[where[5]] == (99, 0) and got[where[7]] == (100, 0) and got[where[11]] == (99, 0)
+    assert res.corners["slot of entry 0 reaching the last segment"] == 1
+
+
+def test_forward_and_back_reach_the_same_region():
+    # Segment 1 (region 4) runs from R + 1,296 to R - 4 + 1,382 = R + 1,378. Its slot at R + 1,296
+    # reaches back to segment 0 and, with a window of 400, forward to segment 2, both region 2.
+    entries = [(FIRE | 2 << 24 | 0x008000, 0), (FIRE | 4 << 24 | 0x020000, 0),
+               (LAST | 2 << 24 | 0x022000, 0)]
+    assert (0x022000 * PERIOD) >> 24 == 1382
+    bench = locked_bench(entries, extra=[(0x048, 1)])
+    r = LOCK_EDGE
+    where = region_reads(bench, r + 1400, (2, 4))
+    bench.read(r + 1404, 0x088)
+    res = sm.run(bench.scene(r + 1500))
+    assert strobes(res) == [(r + 321, 0, 1), (r + 1296, 1, 1)]
+    assert res.strobes[1][5] == (4, 2)
+    got = reads(res)
+    assert got[where[2]] == (98, 0) and got[where[4]] == (99, 0)
+    assert got[r + 1404] == (0, 0)
+
+
+def test_three_regions_deny_the_slot():
+    # as above with segment 2 in region 6: the slot at R + 1,296 has regions 4, 2 and 6
+    entries = [(FIRE | 2 << 24 | 0x008000, 0), (FIRE | 4 << 24 | 0x020000, 0),
+               (LAST | 6 << 24 | 0x022000, 0)]
+    bench = locked_bench(entries, extra=[(0x048, 1)])
+    r = LOCK_EDGE
+    where = region_reads(bench, r + 1400, (2, 4, 6))
+    bench.read(r + 1406, 0x088)
+    bench.read(r + 1408, 0x084)
+    bench.read(r + 1410, 0x0E0)
+    bench.read(r + 1412, 0x008)
+    res = sm.run(bench.scene(r + 1500))
+    assert strobes(res) == [(r + 321, 0, 1), (r + 1296, 1, 0)]
+    assert res.strobes[1][5] == (4, 2, 6)
+    assert (r + 1296, 1, 1, 0, 1, 0) in res.outs
+    got = reads(res)
+    assert got[where[2]] == (99, 0) and got[where[4]] == (100, 0) and got[where[6]] == (100, 0)
+    assert got[r + 1406] == (1, 0)
+    assert got[r + 1408] == (1, 0)
+    assert got[r + 1410] == (99, 0)
+    assert got[r + 1412][0] & sm.IRQ_DENIED
+    assert res.corners["slot denied for three regions"] == 1
+
+
+def test_unexpected_emission_charges_the_region_before():
+    # The last fired slot, at R + 1,296, has regions 9 and 3 (the segment before). Its pulse is
+    # seen at R + 1,400 and a second emission at R + 1,500 is unexpected: it charges 9, 3 and the
+    # field, and enters Fault.
+    entries = [(FIRE | 3 << 24 | 0x008000, 0), (FIRE | LAST | 9 << 24 | 0x020000, 0)]
+    bench = locked_bench(entries, extra=[(0x048, 1)])
+    r = LOCK_EDGE
+    bench.emit(r + 400)
+    bench.emit(r + 1400)
+    bench.emit(r + 1500)
+    where = region_reads(bench, r + 1600, (3, 9))
+    bench.read(r + 1604, 0x0E0)
+    bench.read(r + 1606, 0x010)
+    bench.read(r + 1608, 0x0A4)
+    res = sm.run(bench.scene(r + 1700))
+    assert strobes(res) == [(r + 321, 0, 1), (r + 1296, 1, 1)]
+    assert res.strobes[1][5] == (9, 3)
+    assert (r + 1500, 0, 0, 0, 0, 0) in res.outs
+    got = reads(res)
+    assert got[where[3]] == (97, 0) and got[where[9]] == (98, 0)
+    assert got[r + 1604] == (97, 0)
+    assert got[r + 1606] == (sm.CAUSE_UNEXPECTED, 0)
+    assert got[r + 1608] == (1, 0)
 
 
 def test_unexpected_emission_charges_and_faults():
@@ -441,6 +604,11 @@ def test_table_read_and_access_errors():
     bench.read(42, 0x000)
     bench.read(44, 0x044)
     bench.read(46, 0x026)
+    bench.read(48, 0x068)
+    bench.write(0x068, 0xFFFFFFFF, edge=50)
+    bench.read(52, 0x068)
+    bench.write(0x06C, 1, edge=54)
+    bench.read(56, 0x06C)
     bench.read(5, 0x004)
     res = sm.run(bench.scene(60))
     notes = {access[0]: note for access, _, _, note in res.accesses}
@@ -454,6 +622,8 @@ def test_table_read_and_access_errors():
     assert got[42] == (0, 0)
     assert got[44] == (834, 0)
     assert got[46] == (sm.PERIOD_MAX, 0)
+    assert got[48] == (32, 0) and got[52] == (0xFFF, 0) and got[56] == (0, 1)
+    assert errors[50] == 0 and errors[54] == 1
 
 
 # Replay against a visit of every edge
@@ -528,7 +698,7 @@ def random_scene(seed, periods=12, overlap=False):
                                            1 | sm.CTRL_FAULT_CLEAR | sm.CTRL_LOG_POP)),
                         edge=access_edge)
         elif choice < 0.8:
-            bench.write(0x040 + 4 * rng.randint(0, 9), rng.randint(0, 3000), edge=access_edge)
+            bench.write(0x040 + 4 * rng.randint(0, 10), rng.randint(0, 3000), edge=access_edge)
         else:
             bench.write(0x008, rng.randint(0, sm.IRQ_MASK), edge=access_edge)
     if rng.random() < 0.3:
