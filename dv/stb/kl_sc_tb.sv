@@ -7,6 +7,8 @@ module kl_sc_tb;
   localparam realtime HalfPeriod = 1.5ns;
   localparam int ResetEdges = 8;
   localparam int DrainEdges = 600;
+  localparam logic [11:0] ScLandingLead = 12'h068;
+  localparam int LandingLeadReset = 32;
 
   // Clock, reset and edge count. The clock starts low without a falling edge at time 0.
   logic            clk = 1'b0;
@@ -85,6 +87,7 @@ module kl_sc_tb;
     int region_refill;
     int global_cap;
     int global_refill;
+    int landing_lead;
   } sched_setup_t;
 
   sched_setup_t   written;
@@ -374,6 +377,7 @@ module kl_sc_tb;
         meter.note_setting(SET_GLOBAL_REFILL, done_edge, settle_edge(done_edge),
                            longint'(data[23:0]));
       end
+      ScLandingLead: written.landing_lead = int'(data[11:0]);
       default: begin
         if (address >= SC_SEG_BASE && !address[2]) held_lo = data;
         if (address >= SC_SEG_BASE && address[2]) seg_written(index, held_lo, data);
@@ -428,6 +432,7 @@ module kl_sc_tb;
     written.region_refill = 0;
     written.global_cap = 0;
     written.global_refill = 0;
+    written.landing_lead = LandingLeadReset;
     enabled = 0;
     active_bank = 0;
     meter.map = banks[0];

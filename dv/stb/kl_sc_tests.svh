@@ -28,6 +28,7 @@ function automatic sched_setup_t default_setup(real period);
   setup.region_refill = 8 * setup.pulse_energy;
   setup.global_cap = 512 * setup.pulse_energy;
   setup.global_refill = 32 * setup.pulse_energy;
+  setup.landing_lead = LandingLeadReset;
   return setup;
 endfunction
 
@@ -51,6 +52,7 @@ task automatic apply_setup(sched_setup_t setup);
   write_reg(SC_REGION_REFILL, 32'(setup.region_refill));
   write_reg(SC_GLOBAL_CAP, 32'(setup.global_cap));
   write_reg(SC_GLOBAL_REFILL, 32'(setup.global_refill));
+  write_reg(ScLandingLead, 32'(setup.landing_lead));
 endtask
 
 function automatic logic [31:0] ctrl_word(bit enable, bit fault_clear = 0, bit swap = 0,
@@ -171,7 +173,7 @@ function automatic logic [11:0] readable_address();
   if (pick < 66) return SC_GLOBAL_CREDIT;
   if (pick < 76) return 12'(SC_REGION_CREDIT_BASE + 4 * rng.below(REGIONS));
   if (pick < 82) return 12'(SC_T_MIN + 4 * rng.below(6));
-  if (pick < 88) return 12'(SC_OFFSET + 4 * rng.below(10));
+  if (pick < 88) return 12'(SC_OFFSET + 4 * rng.below(11));
   if (pick < 94 && seg_readable > 0) return 12'(SC_SEG_BASE + 4 * rng.below(2 * seg_readable));
   return (rng.below(2) == 0) ? SC_CTRL : SC_IRQ_ENABLE;
 endfunction
@@ -197,7 +199,7 @@ endtask
 task automatic read_all();
   logic [31:0] data;
   for (int address = 'h000; address <= 'h034; address += 4) read_reg(12'(address), data);
-  for (int address = 'h040; address <= 'h064; address += 4) read_reg(12'(address), data);
+  for (int address = 'h040; address <= 'h068; address += 4) read_reg(12'(address), data);
   for (int address = 'h080; address <= 'h0a8; address += 4) read_reg(12'(address), data);
   for (int address = 'h0c0; address <= 'h0c8; address += 4) read_reg(12'(address), data);
   read_reg(SC_GLOBAL_CREDIT, data);
