@@ -92,13 +92,13 @@ package kl_sc_plant_pkg;
       return (index + 1 < segments.size()) ? segments[index+1].start : PHASE_FULL;
     endfunction
 
-    // The segment whose phase range holds the phase. Phases before entry 0 belong to the last
-    // segment, whose range runs on into the next period.
+    // The segment whose phase range holds the phase. Entry 0 starts at phase 0 whatever its START,
+    // as the governor takes it, and the last segment ends at the end of the period.
     function int segment_of(longint phase);
-      for (int index = segments.size() - 1; index >= 0; index--) begin
+      for (int index = segments.size() - 1; index > 0; index--) begin
         if (phase >= segments[index].start) return index;
       end
-      return segments.size() - 1;
+      return 0;
     endfunction
 
     function int region_of(longint phase);
