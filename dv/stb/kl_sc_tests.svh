@@ -4,7 +4,7 @@ real   plant_period = 16650.0;
 int    target_misses = 0;
 
 // A probe misleads the bench or programs the design against the bench's plan, so that a check is
-// seen to fail: cap, landing, offset, slot_min, timeout, lock, ok
+// seen to fail: cap, landing, lead, offset, slot_min, timeout, lock, ok
 string probe = "";
 
 // Settings
@@ -1911,6 +1911,213 @@ task automatic test_edge_meetings();
   end
 endtask
 
+// Landing windows that reach back: strobes that lead their phase, met at both ends of segments
+
+function automatic real distance_of(real value);
+  return (value < 0.0) ? -value : value;
+endfunction
+
+// The slot phase whose true time lies nearest the edge, and that time
+function automatic void nearest_slot(longint edge_index, ref longint phases[$],
+                                     output longint phase, output real tau);
+  real    true_phase = mirror.phase_at(real'(edge_index));
+  longint number = longint'($floor(true_phase));
+  tau = 1.0e18;
+  phase = -1;
+  for (longint period = number - 1; period <= number + 1; period++) begin
+    foreach (phases[slot]) begin
+      real fraction = real'(phases[slot]) / real'(PHASE_FULL);
+      real candidate = mirror.time_of_phase(real'(period) + fraction);
+      if (distance_of(candidate - real'(edge_index)) < distance_of(tau - real'(edge_index))) begin
+        tau = candidate;
+        phase = phases[slot];
+      end
+    end
+  end
+endfunction
+
+// Strobes of a scene against the true time of their slot's phase, and the slot pulses that landed
+// in a region other than their slot's segment
+task automatic landing_figures(string scene, kl_sc_table table_in, longint from_edge,
+                               output int leading);
+  longint phases[$];
+  int     seen = 0;
+  int     fired = 0;
+  real    largest = 0.0;
+  int     landed_before = 0;
+  int     landed_after = 0;
+  int     pulses = 0;
+
+  table_in.slot_phases(phases);
+  leading = 0;
+  foreach (strobes[index]) begin
+    longint phase;
+    real    tau;
+    if (strobes[index].edge_index < from_edge) continue;
+    nearest_slot(strobes[index].edge_index, phases, phase, tau);
+    seen++;
+    fired += strobes[index].fire;
+    if (tau > real'(strobes[index].edge_index)) begin
+      leading++;
+      if (tau - real'(strobes[index].edge_index) > largest) begin
+        largest = tau - real'(strobes[index].edge_index);
+      end
+    end
+  end
+
+  foreach (meter.pulses[index]) begin
+    longint phase;
+    real    tau;
+    if (!meter.pulses[index].slot || meter.pulses[index].edge_index < from_edge) continue;
+    nearest_slot(meter.pulses[index].edge_index, phases, phase, tau);
+    pulses++;
+    if (meter.pulses[index].region == table_in.region_of(phase)) continue;
+    if (meter.pulses[index].tau < tau) landed_before++;
+    else landed_after++;
+  end
+  $display("kl_sc_tb: landing %s: %0d strobes (%0d fired), %0d before the true time of their phase, largest lead %.2f cycles; %0d slot pulses, %0d landed in the region before their slot's segment, %0d in the region after",
+           scene, seen, fired, leading, largest, pulses, landed_before, landed_after);
+endtask
+
+function automatic sched_setup_t landing_setup();
+  sched_setup_t setup = default_setup(plant_period);
+  setup.t_min = 8000;
+  setup.t_max = 12000;
+  setup.t_jump = 500;
+  setup.duty_tol = 500;
+  setup.edge_timeout = 7500;
+  setup.blank = 64;
+  setup.lock_periods = 2;
+  setup.offset = -int'(SYNC_EDGES);
+  setup.slot_min = SLOT_MIN_FLOOR;
+  setup.frame_shots = 1;
+  setup.emit_window = int'(EMIT_WINDOW_RESET);
+  setup.landing_window = int'(LANDING_WINDOW_RESET);
+  setup.landing_lead = (probe == "lead") ? 0 : LandingLeadReset;
+  setup.pulse_energy = 1;
+  setup.refill_period = 5000;
+  setup.region_cap = 2;
+  setup.region_refill = 1;
+  setup.global_cap = 'hff_ffff;
+  setup.global_refill = 'hff_ffff;
+  return setup;
+endfunction
+
+// Entry 127 is written first with a region of its own, then the table, whose LAST entry ends the
+// bench's copy again. Only the design's RAM keeps entry 127.
+task automatic load_both_with_127(kl_sc_table table_in, int region);
+  if (enabled) $fatal(1, "load_both_with_127 while enabled");
+  repeat (2) begin
+    write_reg(12'(SC_SEG_BASE + 8 * 127), {2'b01, 6'(region), 24'hf0_0000});
+    write_reg(12'(SC_SEG_BASE + 8 * 127 + 4), 32'(phase_of(900.0, plant_period)));
+    load_idle(table_in);
+    write_reg(SC_CTRL, ctrl_word(0, 0, 1));
+  end
+endtask
+
+// Segments of two slots 1,100 cycles apart, each followed by the next segment at the given
+// distance after its second slot, and a last segment of one slot. With wrap, a segment with FIRE
+// clear comes next and the last slot lies wrap cycles before the end of the period, so that its
+// window reaches entry 0 of the next.
+function automatic kl_sc_table forward_table(int distances[$], int wrap, int regions[$]);
+  kl_sc_table table_out = new();
+  real        at = 40.0;
+  int         count = distances.size();
+  foreach (distances[index]) begin
+    table_out.add(phase_of(at, plant_period), phase_of(1100.0, plant_period), regions[index], 1);
+    at += 1100.0 + real'(distances[index]);
+  end
+  if (wrap > 0) begin
+    table_out.add(phase_of(at, plant_period), 0, regions[count], 0);
+    table_out.add(phase_of(plant_period - real'(wrap), plant_period), 64'hff_ffff,
+                  regions[count+1], 1);
+  end else begin
+    table_out.add(phase_of(at, plant_period), 64'hff_ffff, regions[count], 1);
+  end
+  return table_out;
+endfunction
+
+task automatic test_landing_lead();
+  sched_setup_t setup;
+  kl_sc_table   table_in;
+  int           regions[$];
+  int           leading;
+  longint       from_edge;
+  int           distances[$] = '{5, 60, 150, 250, 330, 341, 360, 399, 400, 401, 1050, 1100};
+  edge_limit = 64'd4_500_000;
+  for (int region = 0; region < REGIONS; region++) regions.push_back(region);
+
+  // A 10,000-cycle mirror whose comparator answers each crossing up to 2 cycles late and has no
+  // delay of its own. The pulse leaves at the edge that samples the strobe, because a span of 1 ns
+  // gives a code delay of 0.
+  mirror.delay = 0.0;
+  start_mirror(10000.0, 2.0, 0, 0.0, 0.0);
+  set_span(1);
+  setup = landing_setup();
+
+  // Segment 1 starts at phase 0.95 in region 2, after six slots of region 1 that use up its
+  // refills. A strobe of segment 1 that leads its phase lands in region 1.
+  table_in = new();
+  table_in.add(0, 2396746, 1, 1);
+  table_in.add(15938355, 64'd1 << 23, 2, 1);
+  bring_up(setup, table_in, setup.lock_periods + 3);
+  from_edge = longint'(edge_count);
+  run_periods(120, 0.01);
+  landing_figures("segment start", table_in, from_edge, leading);
+  if (leading == 0) report_error("landing segment start: no strobe led its phase");
+
+  // The comparator never answers before the crossing, so the leads above stay within a few cycles.
+  // A period that grows by 10 cycles a period adds up to 9.5 cycles of lead at phase 0.95.
+  mirror.drift = 1.0e-3;
+  from_edge = longint'(edge_count);
+  run_periods(30, 0.01);
+  landing_figures("growing period", table_in, from_edge, leading);
+  mirror.drift = -1.0e-3;
+  run_periods(30, 0.01);
+  mirror.drift = 0.0;
+
+  // Entry 0's first slot 19 to 29 cycles after R + OFFSET, so that it is not late and its window
+  // reaches back into the last segment. Entry 127 has another region, which must not be charged.
+  disable_block();
+  run_for(2000, 0.0);
+  regions.shuffle();
+  table_in = new();
+  table_in.add(phase_of(real'(19 + rng.below(11)), plant_period), phase_of(1400.0, plant_period),
+               regions[0], 1);
+  table_in.add(phase_of(4000.0, plant_period), phase_of(1400.0, plant_period), regions[1], 1);
+  table_in.add(phase_of(7800.0, plant_period), phase_of(1300.0, plant_period), regions[2], 1);
+  load_both_with_127(table_in, regions[3]);
+  enable_block();
+  expect_lock(setup.lock_periods + 3);
+  from_edge = longint'(edge_count);
+  run_periods(30, 0.01);
+  landing_figures("entry 0", table_in, from_edge, leading);
+
+  // Code delays up to 341 cycles at a 1,024 ns span, with slots 5 to 1,100 cycles before the next
+  // segment and, in the last round, before the end of the period
+  disable_block();
+  run_for(2000, 0.0);
+  set_span(1024);
+  setup.slot_min = 1050;
+  write_reg(SC_SLOT_MIN, 32'(setup.slot_min));
+  for (int round = 0; round < 4; round++) begin
+    int picked[$];
+    picked.delete();
+    distances.shuffle();
+    regions.shuffle();
+    for (int index = 0; index < 3; index++) picked.push_back(distances[index]);
+    table_in = forward_table(picked, (round == 3) ? 5 + rng.below(395) : 0, regions);
+    load_both_with_127(table_in, regions[5]);
+    enable_block();
+    expect_lock(setup.lock_periods + 3);
+    from_edge = longint'(edge_count);
+    run_periods(20, 0.01);
+    landing_figures($sformatf("forward round %0d", round), table_in, from_edge, leading);
+    disable_block();
+    run_for(2000, 0.0);
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lock":           test_lock();
@@ -1935,6 +2142,7 @@ task automatic run_test(string name);
     "phase":          test_phase();
     "phase50":        test_phase50();
     "lock_time":      test_lock_time();
+    "landing_lead":   test_landing_lead();
     default:          $fatal(1, "unknown test %s", name);
   endcase
 endtask

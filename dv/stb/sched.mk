@@ -4,7 +4,7 @@
 # the target.
 SC_TESTS := lock drift period_jump stall mirror_ok energy cap_lower region_edges slot_min_floor \
             swap skips completion completion_overlap log_overflow emissions reset_mid collisions \
-            edge_meetings throughput phase phase50 lock_time
+            edge_meetings throughput phase phase50 lock_time landing_lead
 SC_KNOWN_FAIL :=
 SC_F := dv/stb/stb.f
 SC_DUT := kl_sched kl_sc_tracker kl_sc_planner kl_sc_walk kl_sc_group kl_sc_table kl_sc_edge_mult \
@@ -80,9 +80,10 @@ sched-targets: sched-target-throughput sched-target-phase sched-target-phase50 s
 
 # Probes: runs that program the design against the bench's plan, or mislead the bench, so that
 # the energy bound or a target must fail. A probe that passes fails this target.
-SC_PROBES := cap landing offset slot_min timeout lock ok
+SC_PROBES := cap landing lead offset slot_min timeout lock ok
 SC_PROBE_RUN_cap := cap_lower.1
 SC_PROBE_RUN_landing := region_edges.1
+SC_PROBE_RUN_lead := landing_lead.1
 SC_PROBE_RUN_offset := phase.1
 SC_PROBE_RUN_slot_min := throughput.1
 SC_PROBE_RUN_timeout := stall.1
