@@ -667,6 +667,12 @@ mirror instead of the regions' caps. A run is ``make sched-NAME.SEED`` on seeds 
        log at a push, a swap request at the edge a pending swap lands, a table write at a walk's
        start edge, causes gathered over two faults, a clear at the edge a counter saturates
      - ``edge_meetings``
+   * - Strobes that lead their slot's phase within the tracker's error at the start of a segment,
+       with code delay 0 and with a growing period, entry 0's first slot within ``LANDING_LEAD`` of
+       R + ``OFFSET`` with a last segment whose region differs from entry 127's, and slots up to
+       1,100 cycles before the next segment or the end of the period at code delays up to 341
+       cycles, each region metered at the true landing angle
+     - ``landing_lead``
 
 The plan's targets are measured by the testbench from the plant's record, and a run fails when it
 misses one. Each has a make target that prints the figures of its runs.
@@ -688,7 +694,7 @@ misses one. Each has a make target that prints the figures of its runs.
    * - The energy bound
      - ``sched-target-energy`` (every run)
 
-``make sched-probe`` runs seven probes that program the design against the testbench's plan or
+``make sched-probe`` runs eight probes that program the design against the testbench's plan or
 mislead the testbench, at least one for each target and for the energy bound, and fails unless each
 of them makes its run fail. ``make sched-plant`` checks the plant alone, including the meter against
 a brute-force count over every pair of edges.
