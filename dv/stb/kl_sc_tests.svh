@@ -2017,22 +2017,28 @@ endtask
 
 // Segments of two slots 1,100 cycles apart, each followed by the next segment at the given
 // distance after its second slot, and a last segment of one slot. With wrap, a segment with FIRE
-// clear comes next and the last slot lies wrap cycles before the end of the period, so that its
-// window reaches entry 0 of the next.
-function automatic kl_sc_table forward_table(int distances[$], int wrap, int regions[$]);
+// clear comes next and the last segment's last slot lies wrap cycles before the end of the period,
+// so that its window reaches entry 0 of the next. That segment holds two slots, or only this one
+// when short is set, which makes it shorter than LANDING_LEAD + LANDING_WINDOW.
+function automatic kl_sc_table forward_table(int distances[$], int wrap, bit short,
+                                             int regions[$]);
   kl_sc_table table_out = new();
   real        at = 40.0;
   int         count = distances.size();
+  real        last = plant_period - real'(wrap);
   foreach (distances[index]) begin
     table_out.add(phase_of(at, plant_period), phase_of(1100.0, plant_period), regions[index], 1);
     at += 1100.0 + real'(distances[index]);
   end
-  if (wrap > 0) begin
-    table_out.add(phase_of(at, plant_period), 0, regions[count], 0);
-    table_out.add(phase_of(plant_period - real'(wrap), plant_period), 64'hff_ffff,
-                  regions[count+1], 1);
-  end else begin
+  if (wrap == 0) begin
     table_out.add(phase_of(at, plant_period), 64'hff_ffff, regions[count], 1);
+  end else begin
+    table_out.add(phase_of(at, plant_period), 0, regions[count], 0);
+    if (short) table_out.add(phase_of(last, plant_period), 64'hff_ffff, regions[count+1], 1);
+    else begin
+      table_out.add(phase_of(last - 1100.0, plant_period), phase_of(1100.0, plant_period),
+                    regions[count+1], 1);
+    end
   end
   return table_out;
 endfunction
@@ -2044,7 +2050,7 @@ task automatic test_landing_lead();
   int           leading;
   longint       from_edge;
   int           distances[$] = '{5, 60, 150, 250, 330, 341, 360, 399, 400, 401, 1050, 1100};
-  edge_limit = 64'd4_500_000;
+  edge_limit = 64'd5_000_000;
   for (int region = 0; region < REGIONS; region++) regions.push_back(region);
 
   // A 10,000-cycle mirror whose comparator answers each crossing up to 2 cycles late and has no
@@ -2094,19 +2100,20 @@ task automatic test_landing_lead();
   landing_figures("entry 0", table_in, from_edge, leading);
 
   // Code delays up to 341 cycles at a 1,024 ns span, with slots 5 to 1,100 cycles before the next
-  // segment and, in the last round, before the end of the period
+  // segment and, in the last two rounds, before the end of the period. In the last round the
+  // last segment is too short for the table rule, so its slot has three regions and is denied.
   disable_block();
   run_for(2000, 0.0);
   set_span(1024);
   setup.slot_min = 1050;
   write_reg(SC_SLOT_MIN, 32'(setup.slot_min));
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 5; round++) begin
     int picked[$];
     picked.delete();
     distances.shuffle();
     regions.shuffle();
     for (int index = 0; index < 3; index++) picked.push_back(distances[index]);
-    table_in = forward_table(picked, (round == 3) ? 5 + rng.below(395) : 0, regions);
+    table_in = forward_table(picked, (round >= 3) ? 5 + rng.below(395) : 0, round == 4, regions);
     load_both_with_127(table_in, regions[5]);
     enable_block();
     expect_lock(setup.lock_periods + 3);
