@@ -669,9 +669,9 @@ mirror instead of the regions' caps. A run is ``make sched-NAME.SEED`` on seeds 
      - ``edge_meetings``
    * - Strobes that lead their slot's phase within the tracker's error at the start of a segment,
        with code delay 0 and with a growing period, entry 0's first slot within ``LANDING_LEAD`` of
-       R + ``OFFSET`` with a last segment whose region differs from entry 127's, and slots up to
-       1,100 cycles before the next segment or the end of the period at code delays up to 341
-       cycles, each region metered at the true landing angle
+       R + ``OFFSET`` with a last segment whose region differs from entry 127's, slots up to 1,100
+       cycles before the next segment or the end of the period at code delays up to 341 cycles, and
+       a slot with three regions, each region metered at the true landing angle
      - ``landing_lead``
 
 The plan's targets are measured by the testbench from the plant's record, and a run fails when it
