@@ -577,8 +577,9 @@ slot is never closer than 834 cycles to the one before it, the planner is always
 One period, worked through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Take a 2 kHz mirror (T = 166,500 cycles), ``OFFSET`` = -5, ``FRAME_SHOTS`` = 4, ``LANDING_WINDOW`` = 400
-and a bank of three segments: segment 0 from phase 0 with FIRE clear (the turnaround), segment 1 from
+Take a 2 kHz mirror (T = 166,500 cycles), ``OFFSET`` = -5, ``FRAME_SHOTS`` = 4, ``LANDING_WINDOW`` = 400,
+``LANDING_LEAD`` = 32 and a bank of three segments: segment 0 from phase 0 with FIRE clear (the
+turnaround) in region 4, segment 1 from
 0x080000 with STEP 0x01C000 (1,138 cycles) in region 5, and segment 2 from 0x0C0000 with FIRE clear in
 region 6, marked LAST. A rising edge is accepted at edge 50,000 while Locked, and no group is open.
 
@@ -590,14 +591,15 @@ edge    what happens
 50,016  step 0 ready: segment 0 has FIRE clear and no group is open, so nothing else happens
 50,032  step 1 ready: phase 0x080000 gives 50,000 - 5 + 5,203 = 55,198, far enough from the last
         strobe, so the slot waits
-55,198  strobe, group starts with FIRST_PHASE 0x080000. Its landing window ends at 55,598, before the
-        edge of segment 2 at 57,799, so only region 5 is asked. Both credits hold ``PULSE_ENERGY``, the
-        slot fires and both are charged. The emission window is 55,199 to 55,710
+55,198  strobe, group starts with FIRST_PHASE 0x080000. Its landing window runs from 55,166 to
+        55,598. It starts before segment 1's own edge, 55,198, so region 4 is asked as well, and it ends
+        before the edge of segment 2 at 57,799. Regions 4 and 5 and the field hold ``PULSE_ENERGY``,
+        the slot fires and all three are charged. The emission window is 55,199 to 55,710
 about   the driver fires the code delay after edge 55,199 and toggles its line, which is seen two
 55,250  edges after it is first sampled: the expected emission of this window
 56,336  step 2's slot (phase 0x09C000) strobes, 1,138 edges after the last one
 57,474  step 3's slot (phase 0x0B8000) strobes. Its landing window reaches 57,874, past 57,799, and
-        segment 2 is region 6, so both regions must hold the energy and both are charged
+        segment 2 is region 6, so regions 5 and 6 must hold the energy and both are charged
 57,490  step 4 ready: segment 2 has FIRE clear and the group holds 3 of 4 strobes, so a completion
         starts. The walk ends, since segment 2 is the last
 58,308  completion strobe with fire low, 834 edges after the last one. The group is full, and its
@@ -624,10 +626,17 @@ energy of fired slots in any interval is therefore at most the cap plus the refi
 arrives is at most that plus the unexpected emissions, which are charged as they are seen.
 
 Two details keep that true in practice. A lowered cap clips the credit at the edge it takes effect, so
-software cannot leave an old, larger credit to spend. And a pulse leaves up to the largest code delay
-after its strobe while the mirror keeps moving, so a slot close to the end of a segment can land in the
-next one. The planner computes the edge of the segment's end as well, and a slot whose landing window
-reaches it, when the next segment belongs to another region, is charged to both regions.
+software cannot leave an old, larger credit to spend. And a pulse does not land exactly at its slot's
+phase. It leaves up to the largest code delay after its strobe while the mirror keeps moving, and the
+strobe itself can come a few cycles before or after the true time of its phase, because the period
+estimate is the last period and the crossings jitter. So a slot close to either end of its segment can
+land in the neighbouring one. The landing window therefore reaches ``LANDING_LEAD`` cycles back and
+``LANDING_WINDOW`` cycles forward. The planner computes the edges of the segment's start and end, and a
+slot whose window reaches past either one into a segment of another region is charged to both regions.
+For entry 0 the segment before is the last segment of the period before. The table keeps the LAST bit
+of every entry beside the RAM, so it always knows the first entry with LAST set, and the walk reads
+that entry's region at its start. A table whose segments are all longer than the window never puts a
+slot in three regions. If one does, the slot is denied, because the governor charges at most two.
 
 A stopped mirror is the case the regions cannot see: every slot lands in the same direction while the
 planner spreads them over regions. Only the global credit and ``EDGE_TIMEOUT`` bound it, so mirror OK
