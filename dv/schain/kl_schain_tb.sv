@@ -52,6 +52,7 @@ module kl_schain_tb;
   localparam logic [11:0] ScRegionRefill = 12'h05C;
   localparam logic [11:0] ScGlobalCap = 12'h060;
   localparam logic [11:0] ScGlobalRefill = 12'h064;
+  localparam logic [11:0] ScLandingLead = 12'h068;
   localparam logic [11:0] ScStrobeCount = 12'h080;
   localparam logic [11:0] ScDeniedCount = 12'h088;
   localparam logic [11:0] ScLateCount = 12'h08C;

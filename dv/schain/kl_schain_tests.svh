@@ -13,6 +13,7 @@ typedef struct {
   int frame_shots;
   int emit_window;
   int landing_window;
+  int landing_lead;
   int pulse_energy;
   int refill_period;
   int region_cap;
@@ -41,6 +42,7 @@ function automatic sched_setup_t default_setup();
   setup.frame_shots = FrameShots;
   setup.emit_window = 512;
   setup.landing_window = 400;
+  setup.landing_lead = 32;
   setup.pulse_energy = 1 + rng.below(3);
   setup.refill_period = 3330;
   setup.region_cap = 4096 * setup.pulse_energy;
@@ -69,6 +71,7 @@ task automatic apply_sched(sched_setup_t setup);
   sc_write(ScRegionRefill, 32'(setup.region_refill));
   sc_write(ScGlobalCap, 32'(setup.global_cap));
   sc_write(ScGlobalRefill, 32'(setup.global_refill));
+  sc_write(ScLandingLead, 32'(setup.landing_lead));
   sc_write(ScIrqEnable, 32'h1ff);
 endtask
 
@@ -708,7 +711,7 @@ task automatic finish_test();
   // The scheduler's registers, each against the model
   poll_log();
   for (int address = 'h000; address <= 'h034; address += 4) sc_read(12'(address), data);
-  for (int address = 'h040; address <= 'h064; address += 4) sc_read(12'(address), data);
+  for (int address = 'h040; address <= 'h068; address += 4) sc_read(12'(address), data);
   for (int address = 'h080; address <= 'h0a8; address += 4) sc_read(12'(address), data);
   for (int address = 'h0c0; address <= 'h0c8; address += 4) sc_read(12'(address), data);
   sc_read(ScGlobalCredit, data);
