@@ -485,45 +485,63 @@ function automatic void target_miss(string message);
   report_error({"MISS target ", message});
 endfunction
 
+// The slot of the table nearest a strobe: the true time of its phase, allowing 16 cycles plus the
+// phase times the change of the period from the one before
+function automatic void nearest_slot(longint edge_index, const ref longint phases[$],
+                                     output real slot_time, output real allowance,
+                                     output longint slot_phase);
+  real    best = 1.0e18;
+  real    true_phase = mirror.phase_at(real'(edge_index));
+  longint number = longint'($floor(true_phase));
+  longint fraction = longint'($floor((true_phase - real'(number)) * real'(PHASE_FULL)));
+  int     next = 0;
+  longint candidates[4][2];
+  slot_time = 0.0;
+  allowance = 0.0;
+  slot_phase = -1;
+  while (next < phases.size() && phases[next] < fraction) next++;
+  candidates[0] = '{number, next - 1};
+  candidates[1] = '{number, next};
+  candidates[2] = '{number - 1, phases.size() - 1};
+  candidates[3] = '{number + 1, 0};
+  foreach (candidates[pick]) begin
+    longint period = candidates[pick][0];
+    longint slot = candidates[pick][1];
+    real    share;
+    real    at;
+    real    error;
+    real    change;
+    if (slot < 0 || slot >= phases.size()) continue;
+    share = real'(phases[slot]) / real'(PHASE_FULL);
+    at = mirror.time_of_phase(real'(period) + share);
+    error = real'(edge_index) - $ceil(at);
+    change = mirror.period_of(period) - mirror.period_of(period - 1);
+    if ((error < 0.0 ? -error : error) < (best < 0.0 ? -best : best)) begin
+      best = error;
+      slot_time = at;
+      allowance = 16.0 + share * ((change < 0.0) ? -change : change);
+      slot_phase = phases[slot];
+    end
+  end
+endfunction
+
 // Every strobe against the edge at which the true phase equals the nearest slot phase of the
-// table, allowing 16 cycles plus the phase times the change of the period from the one before.
-// The bench holds the fired strobes to it, and logs every strobe's figures so that the checker
-// holds every slot strobe to it, fired or not.
+// table. The bench holds the fired strobes to it, and logs every strobe's figures so that the
+// checker holds every slot strobe to it, fired or not.
 function automatic void check_phase();
-  longint phases                [$];
+  longint phases       [$];
   real    worst = 0.0;
   real    worst_excess = -1.0e9;
   longint worst_edge = -1;
   int     checked = 0;
   table_now.slot_phases(phases);
   foreach (strobes[index]) begin
-    real    best = 1.0e18;
-    real    allowance = 0.0;
-    real    true_phase = mirror.phase_at(real'(strobes[index].edge_index));
-    longint number = longint'($floor(true_phase));
-    longint fraction = longint'($floor((true_phase - real'(number)) * real'(PHASE_FULL)));
-    int     next = 0;
-    longint candidates                                                                    [4][2];
-    while (next < phases.size() && phases[next] < fraction) next++;
-    candidates[0] = '{number, next - 1};
-    candidates[1] = '{number, next};
-    candidates[2] = '{number - 1, phases.size() - 1};
-    candidates[3] = '{number + 1, 0};
-    foreach (candidates[pick]) begin
-      longint period = candidates[pick][0];
-      longint slot = candidates[pick][1];
-      real    share;
-      real    error;
-      real    change;
-      if (slot < 0 || slot >= phases.size()) continue;
-      share = real'(phases[slot]) / real'(PHASE_FULL);
-      error = real'(strobes[index].edge_index) - $ceil(mirror.time_of_phase(real'(period) + share));
-      change = mirror.period_of(period) - mirror.period_of(period - 1);
-      if ((error < 0.0 ? -error : error) < (best < 0.0 ? -best : best)) begin
-        best = error;
-        allowance = 16.0 + share * ((change < 0.0) ? -change : change);
-      end
-    end
+    real    slot_time;
+    real    allowance;
+    longint slot_phase;
+    real    best;
+    nearest_slot(strobes[index].edge_index, phases, slot_time, allowance, slot_phase);
+    best = real'(strobes[index].edge_index) - $ceil(slot_time);
     $fwrite(scene_fd, "phase %0d %0.1f %0.3f\n", strobes[index].edge_index + ShotLag, best,
             allowance);
     if (!strobes[index].fire) continue;
@@ -549,13 +567,24 @@ function automatic void check_phase();
 endfunction
 
 // Every pulse left the laser at its fired strobe plus the code delay, the time from which the
-// plant drew our returns, and none lands where the table's FIRE is clear, such as a turnaround
+// plant drew our returns, and none lands where the table's FIRE is clear, such as a turnaround.
+// Pulses that land before the true time of their slot's phase are counted, with those that cross
+// into the segment before and its region.
 function automatic void check_landing();
-  int outside = 0;
-  int strays = 0;
-  int next = 0;
+  longint phases[$];
+  int     outside = 0;
+  int     strays = 0;
+  int     next = 0;
+  int     leading = 0;
+  int     crossed = 0;
+  int     other_region = 0;
+  real    largest_lead = 0.0;
+  table_now.slot_phases(phases);
   foreach (meter.pulses[index]) begin
-    int segment;
+    int     segment;
+    real    slot_time;
+    real    allowance;
+    longint slot_phase;
     if (!meter.pulses[index].slot) continue;
     while (next < strobes.size() && strobes[next].edge_index < meter.pulses[index].edge_index) begin
       next++;
@@ -585,6 +614,18 @@ function automatic void check_landing();
                      ));
       end
     end
+
+    // Ahead of its slot
+    nearest_slot(meter.pulses[index].edge_index, phases, slot_time, allowance, slot_phase);
+    if (slot_phase >= 0 && meter.pulses[index].tau < slot_time) begin
+      int own = meter.map.segment_of(slot_phase);
+      leading++;
+      if (slot_time - meter.pulses[index].tau > largest_lead) begin
+        largest_lead = slot_time - meter.pulses[index].tau;
+      end
+      if (segment != own) crossed++;
+      if (meter.map.segments[segment].region != meter.map.segments[own].region) other_region++;
+    end
   end
   if (meter.slot_pulses() != emitted) begin
     report_error($sformatf("%0d pulses for %0d fired strobes", meter.slot_pulses(), emitted));
@@ -592,6 +633,9 @@ function automatic void check_landing();
   $display(
       "kl_schain_tb: landing: %0d pulses, %0d in segments with FIRE clear, %0d not at their shot's time",
       meter.slot_pulses(), outside, strays);
+  $display(
+      "kl_schain_tb: landing: %0d pulses before their slot's phase (largest lead %.2f cycles), %0d in the segment before, %0d in another region",
+      leading, largest_lead, crossed, other_region);
 endfunction
 
 function automatic void check_energy();
