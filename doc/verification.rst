@@ -706,7 +706,8 @@ frame, and the energy bound.
 
    * - feature, corner case or target
      - tests and make target
-   * - A turnaround mid-group, caps that deny slots, a fault mid-group
+   * - A turnaround mid-group, caps that deny slots, a fault mid-group, code delays over the whole
+       span
      - ``smoke``
    * - Far targets at the largest delay with slots at ``SLOT_MIN`` (SR3)
      - ``far``

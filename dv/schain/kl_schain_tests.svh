@@ -835,8 +835,7 @@ task automatic test_smoke();
   setup.region_cap = 4 * setup.pulse_energy;
   setup.region_refill = setup.pulse_energy;
 
-  // Delays of 60 ns or more put every pulse behind its slot's phase, into the charged region
-  random_code_table(60, 255);
+  random_code_table(0, SpanNs - 1);
   bring_up(setup, grid_table(phase_of(900.0), 8, 1), target_scene());
   while (groups_done < 4) run_for(20000);
 
