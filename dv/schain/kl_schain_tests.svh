@@ -86,21 +86,13 @@ task automatic load_table(kl_sc_table table_in);
     sc_write(ScCtrl, 32'h1 << ScSwap);
   end
   table_now = table_in;
-  meter.map = landing_map(table_in);
+  meter.map = table_in;
   foreach (table_in.segments[index]) begin
     $fwrite(scene_fd, "table %0d %0d %0d %0d %0d\n", index, table_in.segments[index].start,
             table_in.segments[index].step, table_in.segments[index].region,
             table_in.segments[index].fire);
   end
 endtask
-
-// The segments as the governor charges them. Segment 0 starts at phase 0, the walk's R + OFFSET,
-// not at its first slot, so a pulse that lands before that slot still belongs to segment 0.
-function automatic kl_sc_table landing_map(kl_sc_table table_in);
-  kl_sc_table map = table_in.copy();
-  map.segments[0].start = 0;
-  return map;
-endfunction
 
 function automatic longint phase_of(real cycles);
   return longint'($ceil(cycles * real'(PHASE_FULL) / MirrorPeriod));
