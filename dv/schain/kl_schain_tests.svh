@@ -13,6 +13,7 @@ typedef struct {
   int frame_shots;
   int emit_window;
   int landing_window;
+  int landing_lead;
   int pulse_energy;
   int refill_period;
   int region_cap;
@@ -41,6 +42,7 @@ function automatic sched_setup_t default_setup();
   setup.frame_shots = FrameShots;
   setup.emit_window = 512;
   setup.landing_window = 400;
+  setup.landing_lead = 32;
   setup.pulse_energy = 1 + rng.below(3);
   setup.refill_period = 3330;
   setup.region_cap = 4096 * setup.pulse_energy;
@@ -69,6 +71,7 @@ task automatic apply_sched(sched_setup_t setup);
   sc_write(ScRegionRefill, 32'(setup.region_refill));
   sc_write(ScGlobalCap, 32'(setup.global_cap));
   sc_write(ScGlobalRefill, 32'(setup.global_refill));
+  sc_write(ScLandingLead, 32'(setup.landing_lead));
   sc_write(ScIrqEnable, 32'h1ff);
 endtask
 
@@ -474,45 +477,63 @@ function automatic void target_miss(string message);
   report_error({"MISS target ", message});
 endfunction
 
+// The slot of the table nearest a strobe: the true time of its phase, allowing 16 cycles plus the
+// phase times the change of the period from the one before
+function automatic void nearest_slot(longint edge_index, const ref longint phases[$],
+                                     output real slot_time, output real allowance,
+                                     output longint slot_phase);
+  real    best = 1.0e18;
+  real    true_phase = mirror.phase_at(real'(edge_index));
+  longint number = longint'($floor(true_phase));
+  longint fraction = longint'($floor((true_phase - real'(number)) * real'(PHASE_FULL)));
+  int     next = 0;
+  longint candidates[4][2];
+  slot_time = 0.0;
+  allowance = 0.0;
+  slot_phase = -1;
+  while (next < phases.size() && phases[next] < fraction) next++;
+  candidates[0] = '{number, next - 1};
+  candidates[1] = '{number, next};
+  candidates[2] = '{number - 1, phases.size() - 1};
+  candidates[3] = '{number + 1, 0};
+  foreach (candidates[pick]) begin
+    longint period = candidates[pick][0];
+    longint slot = candidates[pick][1];
+    real    share;
+    real    at;
+    real    error;
+    real    change;
+    if (slot < 0 || slot >= phases.size()) continue;
+    share = real'(phases[slot]) / real'(PHASE_FULL);
+    at = mirror.time_of_phase(real'(period) + share);
+    error = real'(edge_index) - $ceil(at);
+    change = mirror.period_of(period) - mirror.period_of(period - 1);
+    if ((error < 0.0 ? -error : error) < (best < 0.0 ? -best : best)) begin
+      best = error;
+      slot_time = at;
+      allowance = 16.0 + share * ((change < 0.0) ? -change : change);
+      slot_phase = phases[slot];
+    end
+  end
+endfunction
+
 // Every strobe against the edge at which the true phase equals the nearest slot phase of the
-// table, allowing 16 cycles plus the phase times the change of the period from the one before.
-// The bench holds the fired strobes to it, and logs every strobe's figures so that the checker
-// holds every slot strobe to it, fired or not.
+// table. The bench holds the fired strobes to it, and logs every strobe's figures so that the
+// checker holds every slot strobe to it, fired or not.
 function automatic void check_phase();
-  longint phases                [$];
+  longint phases       [$];
   real    worst = 0.0;
   real    worst_excess = -1.0e9;
   longint worst_edge = -1;
   int     checked = 0;
   table_now.slot_phases(phases);
   foreach (strobes[index]) begin
-    real    best = 1.0e18;
-    real    allowance = 0.0;
-    real    true_phase = mirror.phase_at(real'(strobes[index].edge_index));
-    longint number = longint'($floor(true_phase));
-    longint fraction = longint'($floor((true_phase - real'(number)) * real'(PHASE_FULL)));
-    int     next = 0;
-    longint candidates                                                                    [4][2];
-    while (next < phases.size() && phases[next] < fraction) next++;
-    candidates[0] = '{number, next - 1};
-    candidates[1] = '{number, next};
-    candidates[2] = '{number - 1, phases.size() - 1};
-    candidates[3] = '{number + 1, 0};
-    foreach (candidates[pick]) begin
-      longint period = candidates[pick][0];
-      longint slot = candidates[pick][1];
-      real    share;
-      real    error;
-      real    change;
-      if (slot < 0 || slot >= phases.size()) continue;
-      share = real'(phases[slot]) / real'(PHASE_FULL);
-      error = real'(strobes[index].edge_index) - $ceil(mirror.time_of_phase(real'(period) + share));
-      change = mirror.period_of(period) - mirror.period_of(period - 1);
-      if ((error < 0.0 ? -error : error) < (best < 0.0 ? -best : best)) begin
-        best = error;
-        allowance = 16.0 + share * ((change < 0.0) ? -change : change);
-      end
-    end
+    real    slot_time;
+    real    allowance;
+    longint slot_phase;
+    real    best;
+    nearest_slot(strobes[index].edge_index, phases, slot_time, allowance, slot_phase);
+    best = real'(strobes[index].edge_index) - $ceil(slot_time);
     $fwrite(scene_fd, "phase %0d %0.1f %0.3f\n", strobes[index].edge_index + ShotLag, best,
             allowance);
     if (!strobes[index].fire) continue;
@@ -538,13 +559,24 @@ function automatic void check_phase();
 endfunction
 
 // Every pulse left the laser at its fired strobe plus the code delay, the time from which the
-// plant drew our returns, and none lands where the table's FIRE is clear, such as a turnaround
+// plant drew our returns, and none lands where the table's FIRE is clear, such as a turnaround.
+// Pulses that land before the true time of their slot's phase are counted, with those that cross
+// into the segment before and its region.
 function automatic void check_landing();
-  int outside = 0;
-  int strays = 0;
-  int next = 0;
+  longint phases[$];
+  int     outside = 0;
+  int     strays = 0;
+  int     next = 0;
+  int     leading = 0;
+  int     crossed = 0;
+  int     other_region = 0;
+  real    largest_lead = 0.0;
+  table_now.slot_phases(phases);
   foreach (meter.pulses[index]) begin
-    int segment;
+    int     segment;
+    real    slot_time;
+    real    allowance;
+    longint slot_phase;
     if (!meter.pulses[index].slot) continue;
     while (next < strobes.size() && strobes[next].edge_index < meter.pulses[index].edge_index) begin
       next++;
@@ -562,8 +594,8 @@ function automatic void check_landing();
                      ));
       end
     end
-    segment = table_now.segment_of(meter.pulses[index].phase);
-    if (!table_now.segments[segment].fire) begin
+    segment = meter.map.segment_of(meter.pulses[index].phase);
+    if (!meter.map.segments[segment].fire) begin
       outside++;
       if (outside <= 8) begin
         report_error($sformatf(
@@ -574,6 +606,18 @@ function automatic void check_landing();
                      ));
       end
     end
+
+    // Ahead of its slot
+    nearest_slot(meter.pulses[index].edge_index, phases, slot_time, allowance, slot_phase);
+    if (slot_phase >= 0 && meter.pulses[index].tau < slot_time) begin
+      int own = meter.map.segment_of(slot_phase);
+      leading++;
+      if (slot_time - meter.pulses[index].tau > largest_lead) begin
+        largest_lead = slot_time - meter.pulses[index].tau;
+      end
+      if (segment != own) crossed++;
+      if (meter.map.segments[segment].region != meter.map.segments[own].region) other_region++;
+    end
   end
   if (meter.slot_pulses() != emitted) begin
     report_error($sformatf("%0d pulses for %0d fired strobes", meter.slot_pulses(), emitted));
@@ -581,6 +625,9 @@ function automatic void check_landing();
   $display(
       "kl_schain_tb: landing: %0d pulses, %0d in segments with FIRE clear, %0d not at their shot's time",
       meter.slot_pulses(), outside, strays);
+  $display(
+      "kl_schain_tb: landing: %0d pulses before their slot's phase (largest lead %.2f cycles), %0d in the segment before, %0d in another region",
+      leading, largest_lead, crossed, other_region);
 endfunction
 
 function automatic void check_energy();
@@ -708,7 +755,7 @@ task automatic finish_test();
   // The scheduler's registers, each against the model
   poll_log();
   for (int address = 'h000; address <= 'h034; address += 4) sc_read(12'(address), data);
-  for (int address = 'h040; address <= 'h064; address += 4) sc_read(12'(address), data);
+  for (int address = 'h040; address <= 'h068; address += 4) sc_read(12'(address), data);
   for (int address = 'h080; address <= 'h0a8; address += 4) sc_read(12'(address), data);
   for (int address = 'h0c0; address <= 'h0c8; address += 4) sc_read(12'(address), data);
   sc_read(ScGlobalCredit, data);
@@ -780,8 +827,7 @@ task automatic test_smoke();
   setup.region_cap = 4 * setup.pulse_energy;
   setup.region_refill = setup.pulse_energy;
 
-  // Delays of 60 ns or more put every pulse behind its slot's phase, into the charged region
-  random_code_table(60, 255);
+  random_code_table(0, SpanNs - 1);
   bring_up(setup, grid_table(phase_of(900.0), 8, 1), target_scene());
   while (groups_done < 4) run_for(20000);
 
