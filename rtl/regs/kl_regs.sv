@@ -1,8 +1,7 @@
 // Register file: APB4 slave with shadow parameters, statistics and interrupts.
 // The slave answers with no wait state. Read data and the error flag are registered at the edge
-// that starts a transfer, when address and data are already stable, and a write takes effect at the
-// edge that ends its access phase. Statistics saturate at 4,095 and a clear beats an increment in
-// the same cycle.
+// that starts a transfer, and a write takes effect at the edge that ends its access phase.
+// Statistics saturate at 4,095 and a clear beats an increment in the same cycle.
 module kl_regs
   import kl_pkg::*;
 #(
