@@ -1,11 +1,14 @@
 # Synthesis at the ASAP7 slow corner, timed against syn/kl_top.sdc: the default build of kl_top in
-# $(SYNTH_DIR) and the correlator kl_xcorr in $(SYNTH_DIR)/xcorr
+# $(SYNTH_DIR) and the correlator kl_xcorr in $(SYNTH_DIR)/xcorr. Each run fails when its worst
+# static slack is below SYNTH_MIN_SLACK ps.
 
 SYNTH         ?= gatesyn
 SYNTH_DIR     ?= $(or $(BUILD),build)/synth
 SYNTH_F       ?= rtl/kl_default.f
 SYNTH_XCORR_F ?= rtl/xcorr/kl_xcorr.f
 SYNTH_THREADS ?= $(shell nproc)
+SYNTH_SEED    ?= 0
+SYNTH_MIN_SLACK ?= 0
 SYNTH_REPORTS := results estimate cells memories design_rules paths units unit_paths
 
 # $(call synth_run,OUT_DIR,FILE_LIST,TOP,UNIT_COUNT)
@@ -13,7 +16,7 @@ define synth_run
 	@mkdir -p $(1)
 	@rm -f $(addprefix $(1)/,$(addsuffix .txt,$(SYNTH_REPORTS)))
 	@start=$$(date +%s); \
-	$(SYNTH) tools/synth.tcl $(1) $(2) $(SYNTH_THREADS) $(3) > $(1)/synth.log 2>&1 \
+	$(SYNTH) tools/synth.tcl $(1) $(2) $(SYNTH_THREADS) $(3) seed=$(SYNTH_SEED) > $(1)/synth.log 2>&1 \
 	  || { tail -20 $(1)/synth.log; exit 1; }; \
 	echo "synth $(3): $$(( $$(date +%s) - start )) s" > $(1)/time.txt
 	@for report in $(SYNTH_REPORTS); do \
@@ -25,6 +28,9 @@ define synth_run
 	@awk '/^worst slack/ { slack = $$3 } /^area/ { area = $$2 } /^cells/ { cells = $$2 } \
 	  END { printf "synth $(3): worst slack %.1f ps, area %.1f um2, %d cells\n", slack, area, cells }' \
 	  $(1)/results.txt
+	@awk -v least=$(SYNTH_MIN_SLACK) '/^worst slack -?[0-9.]+$$/ { slack = $$3; found = 1 } \
+	  END { exit !found || slack < least }' $(1)/results.txt \
+	  || { echo "FAIL synth $(3): worst slack below $(SYNTH_MIN_SLACK) ps, or not read"; exit 1; }
 endef
 
 .PHONY: synth synth-top synth-xcorr
