@@ -28,8 +28,9 @@ define synth_run
 	@awk '/^worst slack/ { slack = $$3 } /^area/ { area = $$2 } /^cells/ { cells = $$2 } \
 	  END { printf "synth $(3): worst slack %.1f ps, area %.1f um2, %d cells\n", slack, area, cells }' \
 	  $(1)/results.txt
-	@awk -v least=$(SYNTH_MIN_SLACK) '/^worst slack -?[0-9.]+$$/ { slack = $$3; found = 1 } \
-	  END { exit !found || slack < least }' $(1)/results.txt \
+	@awk -v least='$(SYNTH_MIN_SLACK)' 'BEGIN { bad = least !~ /^-?[0-9]+(\.[0-9]+)?$$/ } \
+	  /^worst slack/ { lines++; if ($$0 ~ /^worst slack -?[0-9]+(\.[0-9]+)?$$/) slack = $$3 + 0; else bad = 1 } \
+	  END { exit bad || lines != 1 || slack < least + 0 }' $(1)/results.txt \
 	  || { echo "FAIL synth $(3): worst slack below $(SYNTH_MIN_SLACK) ps, or not read"; exit 1; }
 endef
 
