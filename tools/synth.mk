@@ -1,12 +1,18 @@
 # Synthesis at the ASAP7 slow corner, timed against syn/kl_top.sdc: the default build of kl_top in
 # $(SYNTH_DIR) and the correlator kl_xcorr in $(SYNTH_DIR)/xcorr. Each run fails when its worst
 # static slack is below SYNTH_MIN_SLACK ps.
+#
+# Both blocks are built to SYNTH_AIM of the period by the layout estimate. The estimate takes wide
+# fan-outs as repair will buffer them, while the static timing of the reports counts them bare, and
+# in kl_top that gap reaches 400 ps on the multipliers behind the shared parameter registers. The
+# layout units keep the full period, because the router's repair and sign-off time them.
 
 SYNTH         ?= gatesyn
 SYNTH_DIR     ?= $(or $(BUILD),build)/synth
 SYNTH_F       ?= rtl/kl_default.f
 SYNTH_XCORR_F ?= rtl/xcorr/kl_xcorr.f
 SYNTH_THREADS ?= $(shell nproc)
+SYNTH_AIM     ?= 0.8
 SYNTH_SEED    ?= 0
 SYNTH_MIN_SLACK ?= 0
 SYNTH_REPORTS := results estimate cells memories design_rules paths units unit_paths
@@ -16,7 +22,8 @@ define synth_run
 	@mkdir -p $(1)
 	@rm -f $(addprefix $(1)/,$(addsuffix .txt,$(SYNTH_REPORTS)))
 	@start=$$(date +%s); \
-	$(SYNTH) tools/synth.tcl $(1) $(2) $(SYNTH_THREADS) $(3) seed=$(SYNTH_SEED) > $(1)/synth.log 2>&1 \
+	$(SYNTH) tools/synth.tcl $(1) $(2) $(SYNTH_THREADS) $(3) aim=$(SYNTH_AIM) seed=$(SYNTH_SEED) \
+	  > $(1)/synth.log 2>&1 \
 	  || { tail -20 $(1)/synth.log; exit 1; }; \
 	echo "synth $(3): $$(( $$(date +%s) - start )) s" > $(1)/time.txt
 	@for report in $(SYNTH_REPORTS); do \

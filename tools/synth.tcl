@@ -1,8 +1,10 @@
 # Synthesis at the ASAP7 slow corner:
-#   gatesyn tools/synth.tcl OUT_DIR [FILE_LIST] [THREADS] [TOP] [NAME=VALUE ..] [seed=N] [equiv]
+#   gatesyn tools/synth.tcl OUT_DIR [FILE_LIST] [THREADS] [TOP] [NAME=VALUE ..] [aim=SHARE] [seed=N]
+#                           [equiv]
 # A top other than kl_top or kl_xcorr is a layout unit. NAME=VALUE overrides a parameter of the top,
-# seed=N draws the cells anew, and equiv also writes the stages and the reference that the
-# equivalence check reads.
+# aim=SHARE builds to that share of the period by the layout estimate (1 by default), seed=N draws
+# the cells anew, and equiv also writes the stages and the reference that the equivalence check
+# reads.
 
 set out_dir   [lindex $argv 0]
 set file_list [expr {[llength $argv] > 1 ? [lindex $argv 1] : "rtl/kl_default.f"}]
@@ -10,10 +12,13 @@ set threads   [expr {[llength $argv] > 2 ? [lindex $argv 2] : 2}]
 set top       [expr {[llength $argv] > 3 ? [lindex $argv 3] : "kl_top"}]
 set overrides {}
 set equiv     0
+set aim       1
 set seed      0
 foreach word [lrange $argv 4 end] {
   if {$word eq "equiv"} {
     set equiv 1
+  } elseif {[regexp {^aim=([0-9.]+)$} $word -> value]} {
+    set aim $value
   } elseif {[regexp {^seed=([0-9]+)$} $word -> value]} {
     set seed $value
   } elseif {[string match *=* $word]} {
@@ -80,12 +85,8 @@ foreach override $overrides {
 read_file_list $file_list
 read_sdc syn/kl_top.sdc
 
-# A whole block is built to 0.8 of the period by the layout estimate. The estimate takes wide
-# fan-outs as repair will buffer them, while the static timing of the report counts them bare, and
-# in kl_top that gap reached 400 ps on the multipliers behind the shared parameter registers. A
-# layout unit keeps the full period, because the router's repair and sign-off time it.
-if {[info exists units($top)]} {
-  set_layout_estimate -figures {aim 0.8}
+if {$aim != 1} {
+  set_layout_estimate -figures [list aim $aim]
 }
 
 if {$equiv} {
