@@ -21,10 +21,10 @@ gl-cells:
 	@test -n "$(FLOW_HOME)" && test -f $(GL_CELL_DIR)/empty.v \
 	  && test $(words $(GL_CELLS)) -gt 1 || { echo "gl: no cell models in $(GL_CELL_DIR)"; exit 1; }
 
-$(SYNTH_DIR)/kl_top.v: $(GL_SOURCES) tools/synth.tcl
+$(SYNTH_DIR)/kl_top.v: $(GL_SOURCES) tools/synth.tcl tools/synth.mk
 	$(MAKE) --no-print-directory synth-top
 
-$(SYNTH_DIR)/xcorr/kl_xcorr.v: $(GL_XCORR_SOURCES) tools/synth.tcl
+$(SYNTH_DIR)/xcorr/kl_xcorr.v: $(GL_XCORR_SOURCES) tools/synth.tcl tools/synth.mk
 	$(MAKE) --no-print-directory synth-xcorr
 
 $(GL_NETLIST): $(SYNTH_DIR)/kl_top.v dv/gl/kl_gl_netlist.py

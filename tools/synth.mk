@@ -1,19 +1,17 @@
-# Synthesis at the ASAP7 slow corner, timed against syn/kl_top.sdc: the default build of kl_top in
-# $(SYNTH_DIR) and the correlator kl_xcorr in $(SYNTH_DIR)/xcorr. Each run fails when its worst
-# static slack is below SYNTH_MIN_SLACK ps.
-#
-# Both blocks are built to SYNTH_AIM of the period by the layout estimate. The estimate takes wide
-# fan-outs as repair will buffer them, while the static timing of the reports counts them bare, and
-# in kl_top that gap reaches 400 ps on the multipliers behind the shared parameter registers. The
-# layout units keep the full period, because the router's repair and sign-off time them.
+# Synthesis of kl_top and kl_xcorr at the ASAP7 slow corner
 
 SYNTH         ?= gatesyn
 SYNTH_DIR     ?= $(or $(BUILD),build)/synth
 SYNTH_F       ?= rtl/kl_default.f
 SYNTH_XCORR_F ?= rtl/xcorr/kl_xcorr.f
 SYNTH_THREADS ?= $(shell nproc)
+
+# Whole blocks are built to 0.8 of the period by the estimate, because static timing counts wide
+# fan-outs unbuffered. Layout units keep the full period.
 SYNTH_AIM     ?= 0.8
 SYNTH_SEED    ?= 0
+
+# A run fails below this worst static slack, in ps
 SYNTH_MIN_SLACK ?= 0
 SYNTH_REPORTS := results estimate cells memories design_rules paths units unit_paths
 

@@ -1,15 +1,14 @@
-# Synthesis at the ASAP7 slow corner:
+# Synthesis at the ASAP7 slow corner
 #   gatesyn tools/synth.tcl OUT_DIR [FILE_LIST] [THREADS] [TOP] [NAME=VALUE ..] [aim=SHARE] [seed=N]
 #                           [equiv]
-# A top other than kl_top or kl_xcorr is a layout unit. NAME=VALUE overrides a parameter of the top,
-# aim=SHARE builds to that share of the period by the layout estimate (1 by default), seed=N draws
-# the cells anew, and equiv also writes the stages and the reference that the equivalence check
-# reads.
 
 set out_dir   [lindex $argv 0]
 set file_list [expr {[llength $argv] > 1 ? [lindex $argv 1] : "rtl/kl_default.f"}]
 set threads   [expr {[llength $argv] > 2 ? [lindex $argv 2] : 2}]
 set top       [expr {[llength $argv] > 3 ? [lindex $argv 3] : "kl_top"}]
+
+# Words after the top: parameter overrides, the share of the period that the layout estimate aims
+# at, another draw of the cells, and the stages and reference for the equivalence check
 set overrides {}
 set equiv     0
 set aim       1
